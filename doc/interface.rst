@@ -1,0 +1,701 @@
+==========================================
+Villach-TNR Interface Specification
+==========================================
+
+1 Overview
+==========
+
+Villach-TNR filters one ultrasound B-mode video stream. Every output pixel is
+the median of the current pixel and up to four motion-compensated pixels of
+the previous frames, blended with the current pixel by a persistence weight.
+Frames arrive and leave on AXI4-Stream, history frames and their vector fields
+are kept in DRAM behind an AXI4 manager port, and software controls the block
+through APB4 registers and one level interrupt.
+
+All ports belong to one clock, ``i_clk`` (320 MHz), and one synchronous
+active-low reset, ``i_rst_n``. Every rule in this document that can be checked
+at the ports is normative. The output frames, the vector fields written to
+DRAM, the statistics and the status bits are a function of the input frames,
+the register writes and the error responses of the memory alone, and never of
+the memory's timing, except where a section says otherwise.
+
+2 Ports
+=======
+
+2.1 Clock and reset
+-------------------
+
+The table below lists the clock and reset.
+
+============== ===== ===== ==========================================
+Port           Dir   Width Description
+============== ===== ===== ==========================================
+i_clk          in    1     Clock for every port
+i_rst_n        in    1     Synchronous reset, active low
+============== ===== ===== ==========================================
+
+2.2 Video in
+------------
+
+The table below lists the input stream, an AXI4-Stream subordinate.
+
+================= ===== ===== ==========================================
+Port              Dir   Width Description
+================= ===== ===== ==========================================
+i_s_axis_tvalid   in    1     Pixel valid
+o_s_axis_tready   out   1     Pixel accepted when high with TVALID
+i_s_axis_tdata    in    16    Sample, right-aligned
+i_s_axis_tuser    in    1     First pixel of a frame
+i_s_axis_tlast    in    1     Last pixel of a line
+================= ===== ===== ==========================================
+
+A sample is masked to the configured depth when it is accepted
+(``p = tdata & (2^D - 1)`` for a depth of D bits). Bits above the depth are
+ignored.
+
+2.3 Video out
+-------------
+
+The table below lists the output stream, an AXI4-Stream manager.
+
+================= ===== ===== ==========================================
+Port              Dir   Width Description
+================= ===== ===== ==========================================
+o_m_axis_tvalid   out   1     Pixel valid
+i_m_axis_tready   in    1     Pixel taken when high with TVALID
+o_m_axis_tdata    out   16    Filtered sample, right-aligned, upper bits 0
+o_m_axis_tuser    out   1     First pixel of a frame
+o_m_axis_tlast    out   1     Last pixel of a line
+================= ===== ===== ==========================================
+
+Every frame is sent as exactly width x height pixels in raster order, with
+TUSER on the first pixel and TLAST on the last pixel of every line, whatever
+the shape of the input frame was. Once TVALID is high it stays high, with
+TDATA, TUSER and TLAST stable, until TREADY is high.
+
+2.4 AXI4 manager
+----------------
+
+The table below lists the memory port. Signals not listed (region, user) are
+not present and are taken as zero.
+
+================= ===== ===== ==========================================
+Port              Dir   Width Description
+================= ===== ===== ==========================================
+o_m_axi_awid      out   4     Write ID, one per write requester
+o_m_axi_awaddr    out   40    Write burst address, 32-byte aligned
+o_m_axi_awlen     out   8     Beats minus one, at most 15
+o_m_axi_awsize    out   3     Always 5 (32 bytes)
+o_m_axi_awburst   out   2     Always 1 (INCR)
+o_m_axi_awlock    out   1     Always 0
+o_m_axi_awcache   out   4     Always 4'b0011
+o_m_axi_awprot    out   3     Always 3'b000
+o_m_axi_awqos     out   4     Always 0
+o_m_axi_awvalid   out   1     Write address valid
+i_m_axi_awready   in    1     Write address taken
+o_m_axi_wdata     out   256   Write data
+o_m_axi_wstrb     out   32    Always all ones
+o_m_axi_wlast     out   1     Last beat of a burst
+o_m_axi_wvalid    out   1     Write data valid
+i_m_axi_wready    in    1     Write data taken
+i_m_axi_bid       in    4     Response ID
+i_m_axi_bresp     in    2     Response
+i_m_axi_bvalid    in    1     Response valid
+o_m_axi_bready    out   1     High whenever the block is out of reset
+o_m_axi_arid      out   4     Read ID, one per read requester
+o_m_axi_araddr    out   40    Read burst address, 32-byte aligned
+o_m_axi_arlen     out   8     Beats minus one, at most 15
+o_m_axi_arsize    out   3     Always 5
+o_m_axi_arburst   out   2     Always 1 (INCR)
+o_m_axi_arlock    out   1     Always 0
+o_m_axi_arcache   out   4     Always 4'b0011
+o_m_axi_arprot    out   3     Always 3'b000
+o_m_axi_arqos     out   4     Always 0
+o_m_axi_arvalid   out   1     Read address valid
+i_m_axi_arready   in    1     Read address taken
+i_m_axi_rid       in    4     Read data ID
+i_m_axi_rdata     in    256   Read data
+i_m_axi_rresp     in    2     Read response per beat
+i_m_axi_rlast     in    1     Last beat of a burst
+i_m_axi_rvalid    in    1     Read data valid
+o_m_axi_rready    out   1     High whenever the block is out of reset
+================= ===== ===== ==========================================
+
+The read IDs are 0 to 3 for the tile caches of references 1 to 4, 4 for the
+decimated band and 5 for the field band. The write IDs are 0 for frame strips,
+1 for decimated lines and 2 for field entries. The block has at most 32 read
+bursts and 16 write bursts outstanding. No burst crosses a 4 KB boundary.
+Write data of a burst follows its address in order, and no write data is sent
+before its address has been sent. Valid signals follow the AXI4 rules: once
+high they stay high with a stable payload until the matching ready.
+
+The memory may return read data of different IDs in any order and may
+interleave beats of different IDs. Beats of one ID return in address order.
+A response of SLVERR or DECERR on any beat of a read burst marks the whole
+burst as failed, and a response of SLVERR or DECERR on a write burst marks
+that burst as failed. Section 9 gives the outcome. EXOKAY is treated as OKAY.
+
+2.5 APB4
+--------
+
+The table below lists the register port, an APB4 subordinate.
+
+================= ===== ===== ==========================================
+Port              Dir   Width Description
+================= ===== ===== ==========================================
+i_apb_psel        in    1     Select
+i_apb_penable     in    1     Access phase
+i_apb_pwrite      in    1     Write
+i_apb_paddr       in    12    Byte address, bits 1:0 ignored
+i_apb_pwdata      in    32    Write data
+i_apb_pstrb       in    4     Byte strobes of a write
+i_apb_pprot       in    3     Ignored
+o_apb_prdata      out   32    Read data, valid in the access phase
+o_apb_pready      out   1     Always high, no wait states
+o_apb_pslverr     out   1     Error, valid in the access phase
+================= ===== ===== ==========================================
+
+PSLVERR is high in the access phase of a read or write of an unmapped address
+and of a write to a read-only register. A failed write changes nothing, and a
+failed read returns zero. Writes honour PSTRB byte by byte.
+
+2.6 Interrupt
+-------------
+
+``o_irq`` is high while any bit of STATUS is set whose bit in IRQ_ENABLE is
+set. It is registered and follows a change of STATUS or IRQ_ENABLE one cycle
+later.
+
+3 Reset
+=======
+
+The reset is synchronous. While ``i_rst_n`` is low, and in the cycle in which
+it is sampled low, every valid and ready output is low (``o_s_axis_tready``,
+``o_m_axis_tvalid``, ``o_m_axi_awvalid``, ``o_m_axi_wvalid``,
+``o_m_axi_arvalid``, ``o_m_axi_bready``, ``o_m_axi_rready``) and ``o_irq`` is
+low. A reset clears the whole block. The registers return to their reset
+values, every slot is free, the history list is empty, and all frames in
+flight are lost without output. The memory must be reset with the block, as
+AXI4 requires, because responses to bursts issued before the reset are not
+expected afterwards.
+
+The block takes an APB access in the first cycle after reset ends. The stream
+and memory ports stay idle until software has set ENABLE and a commit has
+been accepted (section 5).
+
+4 Registers
+===========
+
+4.1 Register map
+----------------
+
+The table below gives the register map. Offsets are byte addresses. Every
+register is 32 bits wide, and bits not listed read as zero and ignore writes.
+
+======= ================ ====== =============================================
+Offset  Name             Access Description
+======= ================ ====== =============================================
+0x000   ID               RO     0x5654_4E52
+0x004   VERSION          RO     0x0001_0000
+0x008   CTRL             RW     Enable, commit and flush
+0x00C   STATUS           W1C    Event bits
+0x010   IRQ_ENABLE       RW     Interrupt enable per STATUS bit
+0x014   STATE            RO     Active configuration and pending requests
+0x018   READ_ERR         RO     Last read error
+0x01C   WRITE_ERR        RO     Last write error
+0x020   SIZE             RW     Frame width and height
+0x024   FORMAT           RW     Depth, block size, search range, history
+0x028   FILTER           RW     Exclusion multiple, cut fraction, penalty
+0x02C   BLEND            RW     Persistence weight
+0x040   SLOT0_LO         RW     Slot 0 base, address bits 31:12
+0x044   SLOT0_HI         RW     Slot 0 base, address bits 39:32
+0x048   SLOT1_LO         RW     Slot 1 base, likewise up to slot 5
+...     ...              ...    ...
+0x06C   SLOT5_HI         RW     Slot 5 base, address bits 39:32
+0x400   STATS[0..255]    RO     Statistics window, section 8.6
+======= ================ ====== =============================================
+
+4.2 Fields
+----------
+
+The table below gives every field, its reset value and its access.
+
+============ ======= ============== ===== ====== ================================
+Register     Bits    Field          Reset Access Meaning
+============ ======= ============== ===== ====== ================================
+CTRL         0       ENABLE         0     RW     Block may start frames
+CTRL         1       COMMIT         0     W1S    Commit request, cleared when taken
+CTRL         2       FLUSH          0     W1S    Flush request, cleared when taken
+STATUS       0       FRAME_DONE     0     W1C    A frame's last pixel was sent
+STATUS       1       SCENE_CUT      0     W1C    A frame was declared a scene cut
+STATUS       2       LENGTH_ERR     0     W1C    A malformed input frame
+STATUS       3       READ_ERR       0     W1C    A read burst failed
+STATUS       4       WRITE_ERR      0     W1C    A write burst failed
+STATUS       5       CONFIG_ERR     0     W1C    A commit was refused
+STATUS       6       STATS_READY    0     W1C    A statistics bank was filled
+IRQ_ENABLE   6:0     IRQ_ENABLE     0     RW     One bit per STATUS bit
+STATE        0       ACTIVE         0     RO     A configuration is in effect
+STATE        1       COMMIT         0     RO     Commit request pending
+STATE        2       FLUSH          0     RO     Flush request pending
+STATE        31:16   FRAME_COUNT    0     RO     Frames started since reset
+READ_ERR     15:0    FRAME          0     RO     Frame number charged
+READ_ERR     17:16   REF            0     RO     Reference index (0 is t-1)
+READ_ERR     19:18   RESP           0     RO     Response (2 SLVERR, 3 DECERR)
+READ_ERR     22:20   SLOT           0     RO     Slot read
+WRITE_ERR    15:0    FRAME          0     RO     Frame number written
+WRITE_ERR    19:18   RESP           0     RO     Response
+WRITE_ERR    22:20   SLOT           0     RO     Slot written
+SIZE         12:0    WIDTH          64    RW     Pixels per line, 64 to 4096
+SIZE         28:16   HEIGHT         64    RW     Lines per frame, 64 to 4096
+FORMAT       1:0     DEPTH          0     RW     0: 8, 1: 10, 2: 12, 3: 16 bits
+FORMAT       4       BLOCK16        1     RW     1: 16x16 blocks, 0: 8x8
+FORMAT       12:8    RANGE          16    RW     Search range, 4 to 16 pixels
+FORMAT       18:16   HISTORY        5     RW     History depth, 1 to 5 frames
+FILTER       7:0     EXCL_MULT      48    RW     Exclusion multiple, 4 fraction bits
+FILTER       15:8    CUT_FRACTION   128   RW     Scene-cut fraction over 256
+FILTER       23:16   PENALTY        0     RW     Coarse vector penalty
+BLEND        8:0     WEIGHT         256   RW     Persistence weight, 0 to 256
+SLOTn_LO     31:12   BASE_LO        0     RW     Base address bits 31:12
+SLOTn_HI     7:0     BASE_HI        0     RW     Base address bits 39:32
+============ ======= ============== ===== ====== ================================
+
+A slot base is 4 KB aligned because address bits 11:0 are not implemented.
+Writing 1 to COMMIT or FLUSH sets the request, and writing 0 has no effect. A
+read of CTRL returns the pending requests in bits 1 and 2. Writing 1 to a
+STATUS bit clears it. If an event sets a STATUS bit in the same cycle as a
+write clears it, the bit stays set.
+
+4.3 Live and committed sets
+---------------------------
+
+SIZE, FORMAT, FILTER, BLEND and the slot bases form the live set. Writes to
+the live set take effect only through a commit. Software may write them at
+any time, and a write never changes a frame that has already started.
+
+5 Enable, Commit and Flush
+==========================
+
+5.1 Start of frame
+------------------
+
+A start of frame is a beat presented with TVALID and TUSER high while the
+input is between frames. At each start of frame, and before the beat is
+accepted, the block takes the following steps in order.
+
+1. If ENABLE is low, the beat is not accepted, and the block waits.
+2. If COMMIT is set, the live set is checked (section 5.2). A set that passes
+   becomes the committed set, and ACTIVE is set. A set that fails is refused
+   whole, the previous committed set stays, and CONFIG_ERR is set. COMMIT is
+   cleared in either case. The live set is sampled in one cycle, and a write
+   in that cycle is not part of the commit.
+3. If no committed set exists, the beat is not accepted, and the block waits
+   for another commit.
+4. The flush causes are applied (section 6.3), and FLUSH is cleared if it was
+   set.
+5. The frame is given its slot and its references (section 6). If its slot is
+   not yet free, the beat is not accepted until it is.
+6. The beat is accepted as pixel (0, 0) of the frame, which keeps the
+   committed set as its own for its whole life.
+
+A frame's settings are therefore those committed at its own start of frame,
+and a commit never changes a frame that has started.
+
+While ENABLE is high and COMMIT is set or ACTIVE is high, the block accepts
+and discards every beat that arrives between frames without TUSER. This lets
+the block start while the source is in mid-frame. While ENABLE is low, or
+neither COMMIT nor ACTIVE is set, TREADY stays low between frames. Clearing
+ENABLE stops the block at the next start of frame, and frames already started
+are completed.
+
+5.2 Commit check
+----------------
+
+A live set passes the check when every condition below holds.
+
+* WIDTH and HEIGHT are each from 64 to 4096 (or the maximum width and height
+  of the instance, when smaller).
+* RANGE is from 4 to 16, HISTORY is from 1 to 5 and WEIGHT is at most 256.
+* The six slots do not overlap at the committed size. Slot i covers
+  ``[base_i, base_i + slot_size)`` with slot_size from section 7.4, and every
+  slot lies below 2^40.
+
+DEPTH, BLOCK16, EXCL_MULT, CUT_FRACTION and PENALTY take every value.
+
+6 Frames, Slots and History
+===========================
+
+6.1 Frame numbers and slots
+---------------------------
+
+Every accepted start of frame begins a frame. Frames are numbered from 0 after
+reset, and FRAME_COUNT holds the number of frames begun. Frame n is written to
+slot ``n mod 6``. A slot is free when no frame in the block still reads it and
+its previous frame's writes have all been answered. A start of frame waits
+until its slot is free.
+
+6.2 History list and references
+-------------------------------
+
+The history list holds up to four earlier frames, newest first. A frame enters
+the list when its last line has been accepted, unless it was malformed. A
+frame with H lines uses ``min(HISTORY - 1, L)`` references, where L is the
+length of the list at its start of frame after the flush causes are applied.
+Reference k (k = 1 to 4) of frame t is the k-th entry of the list, which is
+frame t-k unless a flush intervened. In vectors, fields and statistics,
+reference k is numbered k-1 (index 0 is frame t-1).
+
+6.3 Flush
+---------
+
+At a start of frame the history list is emptied when any of the following
+holds.
+
+* FLUSH is set.
+* The committed WIDTH, HEIGHT, DEPTH or BLOCK16 of this frame differs from
+  that of the previous frame.
+* Any slot base of this frame differs from that of the previous frame. Such a
+  start of frame also waits until every earlier frame has been sent and every
+  read and write of the old bases has been answered.
+* The previous frame was malformed (section 9.1), including a frame followed
+  by extra lines.
+
+The first frame after reset starts with an empty list.
+
+6.4 Scene cut
+-------------
+
+When frame t is declared a scene cut (section 8.4), every block of frame t+1
+excludes references 2 to 4, and at the start of frame t+2 every frame older
+than t is removed from the list, so frame t+2 references frames t+1 and t.
+If frame t's decision is not yet known at frame t+2's start of frame, that
+start of frame waits for it.
+
+6.5 Failed slots
+----------------
+
+A write burst that fails marks its slot failed from the block row that the
+burst belongs to. The frame keeps its position in the history list, so
+reference k always names the same frame. Every later read of that slot's
+frame at or below the failed block row, and of its decimated lines and field
+entries for those rows, is treated as a failed read (section 9.2). A failed
+slot is cleared when the slot is written by a new frame.
+
+7 Frame Storage
+===============
+
+7.1 Slot regions
+----------------
+
+A slot holds three regions: the frame in strip layout, its 4x4-decimated copy
+in raster layout and its vector field. Their offsets depend on the committed
+size of the frame written to the slot. With W the width, H the height and B
+the block size, the table below gives the quantities used.
+
+================ ===============================================
+Quantity         Value
+================ ===============================================
+strips           ceil(W / 16)
+height_pad       H rounded up to a multiple of 16
+blocks_x         ceil(W / B)
+blocks_y         ceil(H / B)
+dec_width        ceil(W / 4)
+dec_height       ceil(H / 4)
+dec_stride       ceil(dec_width / 16) beats
+frame_pages      ceil(strips x height_pad x 32 / 4096)
+dec_pages        ceil(dec_height x dec_stride x 32 / 4096)
+field_pages      ceil(blocks_x x blocks_y x 16 / 4096)
+slot_size        (frame_pages + dec_pages + field_pages) x 4096
+================ ===============================================
+
+7.2 Frame region
+----------------
+
+Pixel (x, y) is stored as a 16-bit little-endian word at byte address
+``base + (floor(x / 16) x height_pad + y) x 32 + (x mod 16) x 2``. Each strip
+line is one 256-bit beat with pixel x mod 16 = 0 in bits 15:0. The stored
+value is the masked input pixel, not the filtered one. Columns beyond W-1 in
+the last strip hold a copy of pixel (W-1, y), and lines from H to the end of
+the last block row hold a copy of line H-1. Lines below the last block row
+are not written.
+
+7.3 Decimated region
+--------------------
+
+The decimated copy starts at ``base + frame_pages x 4096``. Sample (xd, yd) is
+stored at ``+ yd x dec_stride x 32 + xd x 2``. Its value is
+
+``d(xd, yd) = (sum of p(min(4xd + i, W-1), min(4yd + j, H-1)) for i, j in 0..3 + 8) >> 4``
+
+where p is the masked input pixel. Samples beyond dec_width - 1 in the last
+beat of a line are written as zero.
+
+7.4 Field region
+----------------
+
+The field starts at ``base + (frame_pages + dec_pages) x 4096``. The entry of
+block (bx, by) is 16 bytes at ``+ (by x blocks_x + bx) x 16``. The table below
+gives its layout.
+
+======== ====================================================
+Bytes    Content
+======== ====================================================
+0, 1     Vector to reference index 0, x then y
+2, 3     Vector to reference index 1
+4, 5     Vector to reference index 2
+6, 7     Vector to reference index 3
+8        Bits 3:0 valid flags per reference index, bits 7:4 zero
+9 to 15  Zero
+======== ====================================================
+
+Vector components are signed 8-bit quarter pixels. The valid flag of index k
+is set when reference k+1 was present for the frame (section 6.2) and its
+data for the block was not from a failed read.
+
+8 Processing
+============
+
+8.1 Geometry
+------------
+
+The frame is divided into blocks of B x B pixels (B = 8 or 16), blocks_x per
+row and blocks_y rows. Blocks at the right and bottom edges may be partial.
+Wherever a block's pixel (x, y) lies outside the frame, the nearest frame
+pixel ``p(min(x, W-1), min(y, H-1))`` is used for every computation of
+sections 8.2 to 8.4, and no output is produced for it.
+
+8.2 Motion vectors
+------------------
+
+A vector (vx, vy) is in quarter pixels and maps current pixel (x, y) to the
+reference position (x + vx/4, y + vy/4). Every component lies in
+``[-4R, 4R]``, R being RANGE. Reference samples outside the frame are clamped
+to the nearest edge sample for matching (never for the warp, section 8.5).
+
+Interpolated reference samples use the warp formula of section 8.5 with the
+clamped samples.
+
+The SAD of a block against a reference at vector v is the sum over the B x B
+block pixels of ``|p(x, y) - r(x + vx/4, y + vy/4)|``, with p edge-replicated
+as in section 8.1 and r the clamped, interpolated reference.
+
+Candidate order. Within each search step, the best candidate has the lowest
+cost. Among equal costs the one with the smaller ``|vx| + |vy|`` wins, and
+among those the first in raster order (vy ascending, then vx ascending).
+
+Coarse search. The current block's decimated support is 4 x 4 decimated
+samples: at B = 16 the samples ``(4bx + i, 4by + j)``, at B = 8 the samples
+``(2bx - 1 + i, 2by - 2 + j)``, i, j in 0..3, each clamped into the decimated
+frame. The reference is the decimated copy of frame t-1, clamped likewise.
+With C = ceil(R / 4), every decimated displacement (cx, cy) in ``[-C, C]^2``
+is evaluated with cost ``SAD_d + PENALTY x (|cx - lx| + |cy - ly|)``, where
+(lx, ly) is the coarse vector of the block to the left in the same row and
+(0, 0) for the first block of a row.
+
+Fine search. The centre is ``c = clamp(4 x (cx, cy), -R, R)`` in full pixels
+per component. Round 1 evaluates every full-pixel position ``c + (dx, dy)``,
+dx and dy in -2..2, that lies in ``[-R, R]^2``. Round 2 evaluates the winner
+of round 1 and its 8 half-pixel neighbours (steps of 2 quarter pixels), and
+round 3 the winner of round 2 and its 8 quarter-pixel neighbours, each only
+where it lies in ``[-4R, 4R]^2``. The cost is the SAD. The winner of round 3
+is v1, the vector to reference index 0, and its SAD is SAD_0.
+
+Composition. For references 2 to 4 the block centre
+``(bx x B + B/2 + floor(v1x / 4), by x B + B/2 + floor(v1y / 4))``, clamped
+into the frame, lies in block (ex, ey) of frame t-1. With e its field entry,
+the predictor for reference k is ``v1 + e.vec[k-2]`` when e.valid[k-2] is set
+and ``k x v1`` otherwise, clamped per component to ``[-4R, 4R]``. It is then
+refined over its 3 x 3 quarter-pixel neighbourhood against frame t-k, within
+``[-4R, 4R]^2``, with the SAD as cost. The winner is the vector to reference
+index k-1 and its SAD is SAD_(k-1).
+
+Until the estimators are built, every vector is zero and no SAD is computed
+(section 11).
+
+8.3 Block statistics
+--------------------
+
+The block mean is ``m = (S + B^2 / 2) >> log2(B^2)``, where S is the sum of
+the block's B x B edge-replicated pixels. The deviation sum is
+``DEV = sum |p(x, y) - m|`` over the same pixels.
+
+8.4 Confidence and scene cut
+----------------------------
+
+A reference k is available for a block of frame t when k <= the frame's
+reference count, and its data for the block did not come from a failed read
+(section 9.2). An available reference is excluded by the SAD test when
+``16 x SAD_(k-1) > EXCL_MULT x DEV``. It is also excluded, for k = 2 to 4,
+when frame t-1 was declared a scene cut. A reference is kept when it is
+available and not excluded.
+
+At the last block of frame t, with N_avail the number of its blocks in which
+reference 1 was available and N_excl the number of those in which the SAD
+test excluded it, frame t is a scene cut when
+``256 x N_excl > CUT_FRACTION x N_avail``. SCENE_CUT is then set.
+
+8.5 Warp
+--------
+
+For a kept reference with vector (vx, vy) and a current pixel (x, y), let
+``ix = x + (vx >> 2)``, ``iy = y + (vy >> 2)`` (arithmetic shift, so the
+floor), ``fx = vx & 3`` and ``fy = vy & 3``. With A, B, C and D the reference
+samples at (ix, iy), (ix+1, iy), (ix, iy+1) and (ix+1, iy+1), the candidate
+is
+
+``((4-fx)(4-fy)A + fx(4-fy)B + (4-fx)fy C + fx fy D + 8) >> 4``.
+
+The candidate is invalid for that pixel when any sample with a non-zero weight
+lies outside the frame.
+
+8.6 Median and blend
+--------------------
+
+The candidates of a pixel are the current pixel, which is always valid, and
+the valid candidates of its kept references, 1 to 5 values in all. With the n
+values sorted ascending as s[0] to s[n-1], the median is ``s[(n-1)/2]`` for
+odd n and ``(s[n/2-1] + s[n/2] + 1) >> 1`` for even n. The output pixel is
+
+``(WEIGHT x median + (256 - WEIGHT) x p + 128) >> 8``.
+
+8.7 Statistics
+--------------
+
+Each frame fills one bank of statistics. The bank of the last finished frame
+is readable in the STATS window while the next frame fills the other, and the
+banks swap, with STATS_READY set, when a frame's last block has passed the
+confidence unit. A read is never split across a swap, so every word of the
+window belongs to one frame. The table below gives the window, one 32-bit word
+per entry.
+
+========= ========================================================
+Word      Content
+========= ========================================================
+0 to 63   Histogram bins of SAD_0, one per bin
+64 to 67  Exclusion count of reference index 0 to 3
+68        Mean v1, x in bits 15:0, y in bits 31:16, signed quarter pixels
+69        Bit 0 scene cut, bits 31:16 frame number
+70        Blocks counted in the histogram and the mean
+71 to 255 Zero
+========= ========================================================
+
+A block with reference 1 available and SAD_0 computed falls in bin
+``min(63, (SAD_0 >> log2(B^2)) >> (D - 8))``, D being the depth in bits. An
+exclusion count is the number of blocks in which the reference was available
+and not kept. The mean is the sum of v1 over the counted blocks divided by
+their number, rounded toward zero, or zero when no block counted.
+
+9 Errors and Special Cases
+==========================
+
+9.1 Malformed frames
+--------------------
+
+Lines are counted from the start of frame, and pixels within a line. The
+table below gives each case and its outcome. A filled pixel is zero.
+
+============================== ===============================================
+Case                           Outcome
+============================== ===============================================
+Line shorter than width        TLAST ends the line, the rest is filled
+Line longer than width         Pixels past width are dropped up to TLAST
+TUSER before the last line     The current line and the missing lines are
+                               filled, then the beat starts a new frame
+Lines after the last line      Dropped up to the next TUSER
+============================== ===============================================
+
+A frame in which any of these happens is malformed. LENGTH_ERR is set, the
+frame is output at the configured size, it does not enter the history list,
+and the list is flushed at the next start of frame. A TUSER beat inside a line
+is the second case of the table only if the line is already complete.
+
+9.2 Memory errors
+-----------------
+
+A read burst that fails sets READ_ERR and records its frame, reference index,
+slot and response in READ_ERR. Its data is consumed as usual and marked
+failed. For a reference k of frame t, the first block of frame t, in block
+order, whose warp source or search window contains a sample of a failed burst
+excludes reference k, and so does every later block of the frame. The warp
+source of a block is every sample with a non-zero weight (section 8.5) that
+lies inside the frame, for every block pixel that lies inside the frame. The
+search windows are the reference samples that the estimators read for the
+block (section 8.2). A failed read of the decimated band or
+the field band is charged to reference index 0. Which burst fails is decided
+by address, so the outcome does not depend on DRAM timing.
+
+A write burst that fails sets WRITE_ERR, records the frame, slot and
+response, and marks the slot failed (section 6.5). No error stops the block,
+and nothing is retried.
+
+9.3 Orders that are free and orders that are fixed
+--------------------------------------------------
+
+The table below gives the outcome wherever two requests can meet on one
+resource.
+
+====================================== ========================================
+Requests that meet                     Outcome
+====================================== ========================================
+Live-set write in the commit cycle     Not part of the commit
+COMMIT write while a commit is taken   The new request stays pending
+STATUS event and W1C in one cycle      The bit stays set
+Reads of different IDs                 Order is free, beats may interleave
+Reads of one ID                        In address order of issue
+Write bursts of different IDs          Order is free
+Read of a row not yet written          Waits until the row's writes are
+                                       answered, so it returns the new data
+Write to a slot still read             Cannot happen, the slot is not free
+Line-buffer accesses of two units      Order is free, no effect on the output
+Tile-cache refill and read of a tile   The read returns the refilled data
+====================================== ========================================
+
+10 Flow Control and Performance
+===============================
+
+Input TREADY is low while the block is in reset, before an accepted commit,
+while a start of frame waits (section 5.1), while the line buffer holds no
+free line, and while the pixels written to the line buffer but not yet sent
+exceed ``(15/8) x B x W + 2048``. Output TREADY low stops the output without
+loss, and the block holds input TREADY low as its buffers fill.
+
+The table below gives the targets and how they are measured.
+
+============== ================================= ==============================
+Target         Figure                            Measurement
+============== ================================= ==============================
+Throughput     At most 1.25 cycles per pixel     512x512 and 2048x128 frames
+                                                 back to back, both block
+                                                 sizes, 200-cycle read latency,
+                                                 AWREADY, WREADY and ARREADY
+                                                 each high on a random 70% of
+                                                 cycles, source always valid,
+                                                 sink always ready; first
+                                                 output pixel of a frame to
+                                                 the next, after history is
+                                                 full, over the pixel count
+Latency        At most 2 x B x W + 4096 cycles   Last input pixel of a line to
+                                                 the last output pixel of the
+                                                 same line, every line, both
+                                                 streams at full rate
+Speckle        Standard deviation falls by at    Uniform regions, independent
+               least 1.6                         speckle per frame, whole-pixel
+                                                 motion, HISTORY 5, WEIGHT 256
+Motion         95% of textured blocks within a   Sub-pixel shifts, blocks with
+               quarter pixel                     DEV / B^2 above the test
+                                                 plan's threshold
+============== ================================= ==============================
+
+With the video source and sink each ready on 70% of cycles, the stalls alone
+hold the frame period at no less than 1/0.7 = 1.43 cycles per pixel, so the
+throughput figure is judged with the stalls on the memory port. The same
+frames are also run with 70% random video stalls, where no pixel may be lost
+or duplicated, and their period is reported.
+
+11 Present Build
+================
+
+The coarse and fine estimators, the motion-field composer and the statistics
+unit are not yet present. Every vector is zero, no SAD is computed, so the SAD
+test of section 8.4 never excludes a reference and no frame is declared a
+scene cut, the field entries hold zero vectors with their valid flags, and
+the STATS window reads zero.
