@@ -1,0 +1,12 @@
+# =============================================================================
+# flow.mk : commands of the synthesis and simulation tools
+# =============================================================================
+
+# elaboration check: refuses latches, combinational loops, undriven and
+# multiply driven nets
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_F)
+
+# four-state simulation of a testbench file list
+SIM4_CMD = poppy sim
+SIM4_SEED = --seed
+SIM4_RANDOM_START = --two-state=random:$(SEED) --two-state-module vtnr_top
