@@ -508,6 +508,12 @@ refined over its 3 x 3 quarter-pixel neighbourhood against frame t-k, within
 ``[-4R, 4R]^2``, with the SAD as cost. The winner is the vector to reference
 index k-1 and its SAD is SAD_(k-1).
 
+When reference 1 is excluded for a block by a failed read (section 9.2), v1 is
+not used for composition. The predictor for reference k is then the final
+vector to reference index k-1 of the block to the left in the same row, or
+zero for the first block of a row, and refinement proceeds as above. The
+field entry of such a block has valid flag 0 clear.
+
 Until the estimators are built, every vector is zero and no SAD is computed
 (section 11).
 

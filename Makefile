@@ -1,0 +1,61 @@
+# =============================================================================
+# Makefile : lint, elaboration and tests
+# =============================================================================
+
+TOP     := vtnr_top
+RTL_F   := rtl/vtnr.f
+BUILD   := build
+PYTHON  ?= python3
+JOBS    ?= $(shell nproc)
+SEED    ?= 1
+
+include tools/flow.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test test-sim test-model clean
+
+all: lint elab test
+
+# =============================================================================
+# Lint of every shipped build: full size and the reduced layout size
+# =============================================================================
+
+DEFINES_reduced := VTNR_MAX_WIDTH=512 VTNR_MAX_HEIGHT=512
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator, full build"
+	verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
+	@echo "lint: verilator, reduced build"
+	verilator --lint-only -Wall $(addprefix +define+,$(DEFINES_reduced)) \
+	  rtl/lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
+
+lint-slang:
+	@echo "lint: slang, full build"
+	slang --quiet -f $(RTL_F) --top $(TOP)
+	@echo "lint: slang, reduced build"
+	slang --quiet $(addprefix -D,$(DEFINES_reduced)) -f $(RTL_F) --top $(TOP)
+
+# =============================================================================
+# Elaboration by synthesis
+# =============================================================================
+
+elab:
+	@mkdir -p $(BUILD)
+	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1 || { tail -40 $(BUILD)/elab.log; exit 1; }
+	@tail -3 $(BUILD)/elab.log
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test: test-model test-sim
+
+test-sim:
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS)
+
+test-model:
+	$(MAKE) -C . model-check
+
+clean:
+	rm -rf $(BUILD)
