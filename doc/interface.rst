@@ -212,7 +212,7 @@ Offset  Name             Access Description
 0x048   SLOT1_LO         RW     Slot 1 base, likewise up to slot 5
 ...     ...              ...    ...
 0x06C   SLOT5_HI         RW     Slot 5 base, address bits 39:32
-0x400   STATS[0..255]    RO     Statistics window, section 8.6
+0x400   STATS[0..255]    RO     Statistics window, section 8.7
 ======= ================ ====== =============================================
 
 4.2 Fields
@@ -316,7 +316,7 @@ A live set passes the check when every condition below holds.
   of the instance, when smaller).
 * RANGE is from 4 to 16, HISTORY is from 1 to 5 and WEIGHT is at most 256.
 * The six slots do not overlap at the committed size. Slot i covers
-  ``[base_i, base_i + slot_size)`` with slot_size from section 7.4, and every
+  ``[base_i, base_i + slot_size)`` with slot_size from section 7.1, and every
   slot lies below 2^40.
 
 DEPTH, BLOCK16, EXCL_MULT, CUT_FRACTION and PENALTY take every value.

@@ -1,18 +1,36 @@
 rtl/vtnr_pkg.sv
+rtl/vtnr_dma_pkg.sv
 rtl/vtnr_fifo.sv
+rtl/vtnr_fifo_ram.sv
 rtl/vtnr_ram_sp_model.sv
 rtl/vtnr_ram_sp.sv
 rtl/vtnr_ram_1r1w_model.sv
 rtl/vtnr_ram_1r1w.sv
 rtl/vtnr_regs.sv
+rtl/vtnr_seq_check.sv
+rtl/vtnr_seq_slots.sv
+rtl/vtnr_seq_sched.sv
 rtl/vtnr_seq.sv
+rtl/vtnr_dma_arb.sv
+rtl/vtnr_dma_slice.sv
+rtl/vtnr_dma_split.sv
+rtl/vtnr_dma_pool.sv
+rtl/vtnr_dma_rd.sv
+rtl/vtnr_dma_wr.sv
 rtl/vtnr_dma.sv
+rtl/vtnr_input_bsum.sv
+rtl/vtnr_input_dec.sv
 rtl/vtnr_input.sv
 rtl/vtnr_linebuf.sv
 rtl/vtnr_writeout.sv
 rtl/vtnr_field_writer.sv
+rtl/vtnr_cache_port.sv
+rtl/vtnr_cache_post.sv
+rtl/vtnr_ref_cache.sv
 rtl/vtnr_cache.sv
 rtl/vtnr_confidence.sv
+rtl/vtnr_warp_load.sv
+rtl/vtnr_warp_interp.sv
 rtl/vtnr_warp.sv
 rtl/vtnr_median.sv
 rtl/vtnr_blend.sv

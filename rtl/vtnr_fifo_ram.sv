@@ -3,38 +3,38 @@
 // =============================================================================
 
 module vtnr_fifo_ram #(
-  parameter int unsigned WIDTH = 256,
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 5)
+    parameter  int unsigned WIDTH   = 256,
+    parameter  int unsigned DEPTH   = 64,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 5)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic               i_valid,
-  output logic               o_ready,
-  input  logic [WIDTH-1:0]   i_data,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
 
-  output logic               o_valid,
-  input  logic               i_ready,
-  output logic [WIDTH-1:0]   o_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data,
 
-  output logic [COUNT_W-1:0] o_count
+    output logic [COUNT_W-1:0] o_count
 );
 
   // Three output entries keep the read side at one word a clock without
   // letting the RAM read enable depend on i_ready.
-  localparam int unsigned OUT_DEPTH   = 3;
+  localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned PTR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned RAM_COUNT_W = $clog2(DEPTH + 1);
 
-  logic [PTR_W-1:0]       wr_ptr_r;
-  logic [PTR_W-1:0]       rd_ptr_r;
+  logic [      PTR_W-1:0] wr_ptr_r;
+  logic [      PTR_W-1:0] rd_ptr_r;
   logic [RAM_COUNT_W-1:0] ram_count_r;
   logic                   rd_pending_r;
   logic                   push;
   logic                   issue;
-  logic [WIDTH-1:0]       ram_rdata;
+  logic [      WIDTH-1:0] ram_rdata;
   logic                   out_ready;
   logic [OUT_COUNT_W-1:0] out_count;
 
@@ -60,7 +60,9 @@ module vtnr_fifo_ram #(
       if (issue) begin
         rd_ptr_r <= (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
       end
-      case ({push, issue})
+      case ({
+        push, issue
+      })
         2'b10:   ram_count_r <= ram_count_r + 1'b1;
         2'b01:   ram_count_r <= ram_count_r - 1'b1;
         default: ram_count_r <= ram_count_r;
@@ -70,25 +72,25 @@ module vtnr_fifo_ram #(
   end
 
   vtnr_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
   ) u_ram (
-    .i_clk     (i_clk),
-    .i_wr_en   (push),
-    .i_wr_addr (wr_ptr_r),
-    .i_wr_data (i_data),
-    .i_rd_en   (issue),
-    .i_rd_addr (rd_ptr_r),
-    .o_rd_data (ram_rdata)
+      .i_clk    (i_clk),
+      .i_wr_en  (push),
+      .i_wr_addr(wr_ptr_r),
+      .i_wr_data(i_data),
+      .i_rd_en  (issue),
+      .i_rd_addr(rd_ptr_r),
+      .o_rd_data(ram_rdata)
   );
 
   // ===========================================================================
   // Output stage
   // ===========================================================================
 
-  logic [WIDTH-1:0]       out_data_r [OUT_DEPTH];
-  logic [1:0]             out_wr_r;
-  logic [1:0]             out_rd_r;
+  logic [      WIDTH-1:0] out_data_r  [OUT_DEPTH];
+  logic [            1:0] out_wr_r;
+  logic [            1:0] out_rd_r;
   logic [OUT_COUNT_W-1:0] out_count_r;
   logic                   pop;
 
@@ -110,7 +112,9 @@ module vtnr_fifo_ram #(
       if (pop) begin
         out_rd_r <= (out_rd_r == 2'(OUT_DEPTH - 1)) ? '0 : out_rd_r + 1'b1;
       end
-      case ({rd_pending_r, pop})
+      case ({
+        rd_pending_r, pop
+      })
         2'b10:   out_count_r <= out_count_r + 1'b1;
         2'b01:   out_count_r <= out_count_r - 1'b1;
         default: out_count_r <= out_count_r;
@@ -129,10 +133,13 @@ module vtnr_fifo_ram #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_out_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_pending_r |-> out_ready);
-  a_valid_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data));
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pending_r |-> out_ready);
+  a_valid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule

@@ -5,16 +5,129 @@
 module vtnr_linebuf
   import vtnr_pkg::*;
 (
-  input  logic                           i_clk,
-  input  logic                           i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic    [LB_PORTS-1:0]         i_req_valid,
-  output logic    [LB_PORTS-1:0]         o_req_ready,
-  input  lb_req_t [LB_PORTS-1:0]         i_req,
+    input  logic    [LB_PORTS-1:0] i_req_valid,
+    output logic    [LB_PORTS-1:0] o_req_ready,
+    input  lb_req_t [LB_PORTS-1:0] i_req,
 
-  // read data LB_RD_LATENCY cycles after the request is taken
-  output logic    [LB_PORTS-1:0]         o_rsp_valid,
-  output logic    [WORD_W-1:0]           o_rsp_data
+    // read data LB_RD_LATENCY cycles after the request is taken
+    output logic [LB_PORTS-1:0] o_rsp_valid,
+    output logic [  WORD_W-1:0] o_rsp_data
 );
+
+  localparam int unsigned PORT_W = $clog2(LB_PORTS);
+
+  logic    [ LB_PORTS-1:0] grant;
+  logic    [   PORT_W-1:0] grant_index;
+  logic    [   PORT_W-1:0] last_r;
+  logic                    taken;
+  lb_req_t                 req;
+  logic    [LB_ADDR_W-1:0] ram_addr;
+  logic    [   WORD_W-1:0] ram_rdata;
+  logic    [ LB_PORTS-1:0] read_stage1_r;
+  logic    [ LB_PORTS-1:0] read_stage2_r;
+  logic    [   WORD_W-1:0] rsp_data_r;
+
+  // ===========================================================================
+  // Round-robin arbiter
+  // ===========================================================================
+
+  // The port after the last one granted has the highest priority.
+  always_comb begin
+    grant       = '0;
+    grant_index = '0;
+    for (int offset = LB_PORTS; offset >= 1; offset--) begin
+      int unsigned port;
+      port = 32'(last_r) + 32'(offset);
+      if (port >= LB_PORTS) begin
+        port = port - LB_PORTS;
+      end
+      if (i_req_valid[port]) begin
+        grant       = '0;
+        grant[port] = 1'b1;
+        grant_index = PORT_W'(port);
+      end
+    end
+  end
+
+  assign o_req_ready = grant;
+  assign taken       = |grant;
+  assign req         = i_req[grant_index];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_r <= PORT_W'(LB_PORTS - 1);
+    end else if (taken) begin
+      last_r <= grant_index;
+    end
+  end
+
+  // ===========================================================================
+  // Line RAM
+  // ===========================================================================
+
+  // LB_WORDS is a power of two, so line and word concatenate to the address.
+  assign ram_addr = {req.line, req.word};
+
+  vtnr_ram_sp #(
+      .DEPTH(LB_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (taken),
+      .i_we   (req.write),
+      .i_addr (ram_addr),
+      .i_wdata(req.wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // ===========================================================================
+  // Read response
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_stage1_r <= '0;
+      read_stage2_r <= '0;
+    end else begin
+      read_stage1_r <= req.write ? '0 : grant;
+      read_stage2_r <= read_stage1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|read_stage1_r) begin
+      rsp_data_r <= ram_rdata;
+    end
+  end
+
+  assign o_rsp_valid = read_stage2_r;
+  assign o_rsp_data  = rsp_data_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  a_line_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken |-> (32'(req.line) < LB_LINES));
+
+  for (genvar port = 0; port < LB_PORTS; port++) begin : g_port_check
+    a_req_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[port] && !o_req_ready[port]
+      |=> i_req_valid[port] && $stable(
+        i_req[port]
+    ));
+    a_rsp_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[port] && o_req_ready[port] && !i_req[port].write
+      |-> ##LB_RD_LATENCY o_rsp_valid[port]);
+  end
+`endif
 
 endmodule

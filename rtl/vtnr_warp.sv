@@ -5,35 +5,633 @@
 module vtnr_warp
   import vtnr_pkg::*;
 (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  ctx_t        [NUM_CTX-1:0]          i_ctx_table,
-  input  logic                               i_desc_valid,
-  output logic                               o_desc_ready,
-  input  desc_t                              i_desc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the size, block size and reference fields of a context are used.
+    input  ctx_t  [NUM_CTX-1:0] i_ctx_table,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                i_desc_valid,
+    output logic                o_desc_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Block statistics and SADs belong to the confidence unit.
+    input  desc_t               i_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // tile cache, one port per reference
-  output logic        [NUM_REFS-1:0]         o_post_valid,
-  input  logic        [NUM_REFS-1:0]         i_post_ready,
-  output cache_post_t [NUM_REFS-1:0]         o_post,
-  output logic        [NUM_REFS-1:0]         o_cache_req_valid,
-  input  logic        [NUM_REFS-1:0]         i_cache_req_ready,
-  output cache_req_t  [NUM_REFS-1:0]         o_cache_req,
-  input  logic        [NUM_REFS-1:0]         i_cache_rsp_valid,
-  input  cache_rsp_t  [NUM_REFS-1:0]         i_cache_rsp,
+    // tile cache, one port per reference
+    output logic        [NUM_REFS-1:0] o_post_valid,
+    input  logic        [NUM_REFS-1:0] i_post_ready,
+    output cache_post_t [NUM_REFS-1:0] o_post,
+    output logic        [NUM_REFS-1:0] o_cache_req_valid,
+    input  logic        [NUM_REFS-1:0] i_cache_req_ready,
+    output cache_req_t  [NUM_REFS-1:0] o_cache_req,
+    input  logic        [NUM_REFS-1:0] i_cache_rsp_valid,
+    input  cache_rsp_t  [NUM_REFS-1:0] i_cache_rsp,
 
-  // current pixels
-  output logic                               o_lb_req_valid,
-  input  logic                               i_lb_req_ready,
-  output lb_req_t                            o_lb_req,
-  input  logic                               i_lb_rsp_valid,
-  input  logic        [WORD_W-1:0]           i_lb_rsp_data,
+    // current pixels
+    output logic                 o_lb_req_valid,
+    input  logic                 i_lb_req_ready,
+    output lb_req_t              o_lb_req,
+    input  logic                 i_lb_rsp_valid,
+    input  logic    [WORD_W-1:0] i_lb_rsp_data,
 
-  // candidates, two pixels a beat
-  output logic                               o_beat_valid,
-  input  logic                               i_beat_ready,
-  output pix_beat_t                          o_beat
+    // candidates, two pixels a beat
+    output logic      o_beat_valid,
+    input  logic      i_beat_ready,
+    output pix_beat_t o_beat
 );
+
+  // ===========================================================================
+  // Parameters and types
+  // ===========================================================================
+
+  localparam int unsigned DESC_DEPTH = 8;
+  localparam int unsigned POS_W = DIM_W + 2;
+  localparam int unsigned WIN_W = SEG_PIXELS * PIXEL_W + SEG_PIXELS + 1;
+  localparam int unsigned EVEN_LINES = MAX_BLOCK / 2 + 1;  // lines 0, 2, .. 16
+  localparam int unsigned ODD_LINES = MAX_BLOCK / 2;  // lines 1, 3, .. 15
+  localparam int unsigned STAGES = 4;  // interpolator depth
+
+  typedef logic signed [POS_W-1:0] pos_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]     ctx;
+    logic [ROWSEQ_W-1:0]  rowseq;
+    logic [LB_LINE_W-1:0] lb_line;
+    logic [BX_W-1:0]      bx;
+    logic [BY_W-1:0]      by;
+    logic                 row_last;
+    logic                 frame_last;
+    vec_t [NUM_REFS-1:0]  vec;
+    logic [NUM_REFS-1:0]  keep;
+  } block_t;
+
+  typedef enum logic [1:0] {
+    HALF_FREE    = 2'd0,
+    HALF_LOADING = 2'd1,
+    HALF_READY   = 2'd2,
+    HALF_OUTPUT  = 2'd3
+  } half_e;
+
+  // ===========================================================================
+  // Descriptor queue
+  // ===========================================================================
+
+  block_t desc_in;
+  block_t head;
+  logic head_valid;
+  logic head_pop;
+  logic desc_push;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // flow control uses the ready output
+  logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign desc_in.ctx        = i_desc.ctx;
+  assign desc_in.rowseq     = i_desc.rowseq;
+  assign desc_in.lb_line    = i_desc.lb_line;
+  assign desc_in.bx         = i_desc.bx;
+  assign desc_in.by         = i_desc.by;
+  assign desc_in.row_last   = i_desc.row_last;
+  assign desc_in.frame_last = i_desc.frame_last;
+  assign desc_in.vec        = i_desc.vec;
+  assign desc_in.keep       = i_desc.keep;
+  assign desc_push          = i_desc_valid && o_desc_ready;
+
+  vtnr_fifo #(
+      .WIDTH($bits(block_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_desc_valid),
+      .o_ready(o_desc_ready),
+      .i_data (desc_in),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head),
+      .o_count(desc_count)
+  );
+
+  // ===========================================================================
+  // Window posts
+  // ===========================================================================
+
+  // A post that finds the previous one still waiting is dropped, because posts
+  // are hints and the descriptor queue must not wait for them.
+  logic                       post_block16;
+  logic        [     DIM_W:0] post_x;
+  logic        [     DIM_W:0] post_y;
+  logic        [NUM_REFS-1:0] post_valid_r;
+  cache_post_t [NUM_REFS-1:0] post_r;
+
+  assign post_block16 = i_ctx_table[i_desc.ctx].cfg.block16;
+  assign post_x = post_block16 ? (DIM_W + 1)'({i_desc.bx, 4'b0000})
+                               : (DIM_W + 1)'({i_desc.bx, 3'b000});
+  assign post_y = post_block16 ? (DIM_W + 1)'({i_desc.by, 4'b0000})
+                               : (DIM_W + 1)'({i_desc.by, 3'b000});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      post_valid_r <= '0;
+    end else begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        if (desc_push && i_ctx_table[i_desc.ctx].ref_avail[k] &&
+            (!post_valid_r[k] || i_post_ready[k])) begin
+          post_valid_r[k] <= 1'b1;
+        end else if (i_post_ready[k]) begin
+          post_valid_r[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_REFS; k++) begin
+      if (desc_push && (!post_valid_r[k] || i_post_ready[k])) begin
+        post_r[k].ctx    <= i_desc.ctx;
+        post_r[k].x0     <= pos_t'(post_x) + (pos_t'(i_desc.vec[k].x) >>> 2);
+        post_r[k].y0     <= pos_t'(post_y) + (pos_t'(i_desc.vec[k].y) >>> 2);
+        post_r[k].width  <= post_block16 ? 6'd17 : 6'd9;
+        post_r[k].height <= post_block16 ? 6'd17 : 6'd9;
+      end
+    end
+  end
+
+  assign o_post_valid = post_valid_r;
+  assign o_post       = post_r;
+
+  // ===========================================================================
+  // Block loads
+  // ===========================================================================
+
+  half_e  [         1:0]               half_state_r;
+  half_e  [         1:0]               half_state_nxt;
+  block_t [         1:0]               half_block_r;
+  logic   [         1:0]               half_block16_r;
+  logic   [         1:0][NUM_REFS-1:0] half_use_r;
+  logic                                load_half_r;
+  logic   [ NUM_CTX-1:0][NUM_REFS-1:0] sticky_r;
+  logic                                load_start;
+  logic                                load_busy;
+  logic                                load_done;
+  logic   [NUM_REFS-1:0]               load_poison;
+  logic   [NUM_REFS-1:0]               load_mask;
+  logic                                head_first;
+  logic                                load_first_r;
+  logic   [NUM_REFS-1:0]               loaded_r;
+  logic   [NUM_REFS-1:0]               poisoned;
+
+  assign head_first = (head.bx == '0) && (head.by == '0);
+  assign load_start = head_valid && !load_busy && (half_state_r[load_half_r] == HALF_FREE);
+  assign head_pop   = load_start;
+
+  // A reference already excluded for the frame is not read again.
+  always_comb begin
+    for (int k = 0; k < NUM_REFS; k++) begin
+      load_mask[k] = i_ctx_table[head.ctx].ref_avail[k] && (head_first || !sticky_r[head.ctx][k]);
+    end
+  end
+
+  // exclusion carried from block to block of a frame
+  always_comb begin
+    for (int k = 0; k < NUM_REFS; k++) begin
+      poisoned[k] = (!load_first_r && sticky_r[half_block_r[load_half_r].ctx][k]) ||
+                    (loaded_r[k] && load_poison[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_half_r  <= 1'b0;
+      sticky_r     <= '0;
+      load_first_r <= 1'b0;
+      loaded_r     <= '0;
+    end else begin
+      if (load_start) begin
+        load_first_r <= head_first;
+        loaded_r     <= load_mask;
+      end
+      if (load_done) begin
+        load_half_r <= !load_half_r;
+        sticky_r[half_block_r[load_half_r].ctx] <= poisoned;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_start) begin
+      half_block_r[load_half_r]   <= head;
+      half_block16_r[load_half_r] <= i_ctx_table[head.ctx].cfg.block16;
+    end
+    if (load_done) begin
+      half_use_r[load_half_r] <= half_block_r[load_half_r].keep & loaded_r & ~poisoned;
+    end
+  end
+
+  logic [NUM_REFS-1:0]            win_we;
+  logic [NUM_REFS-1:0][      4:0] win_line;
+  logic [NUM_REFS-1:0][WIN_W-1:0] win_wdata;
+  logic                           cur_we;
+  logic [         3:0]            cur_line;
+  logic [  WORD_W-1:0]            cur_wdata;
+
+  vtnr_warp_load u_load (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ctx_table      (i_ctx_table),
+      .i_start          (load_start),
+      .i_ctx            (head.ctx),
+      .i_bx             (head.bx),
+      .i_by             (head.by),
+      .i_lb_line        (head.lb_line),
+      .i_vec            (head.vec),
+      .i_load           (load_mask),
+      .o_busy           (load_busy),
+      .o_done           (load_done),
+      .o_poison         (load_poison),
+      .o_cache_req_valid(o_cache_req_valid),
+      .i_cache_req_ready(i_cache_req_ready),
+      .o_cache_req      (o_cache_req),
+      .i_cache_rsp_valid(i_cache_rsp_valid),
+      .i_cache_rsp      (i_cache_rsp),
+      .o_lb_req_valid   (o_lb_req_valid),
+      .i_lb_req_ready   (i_lb_req_ready),
+      .o_lb_req         (o_lb_req),
+      .i_lb_rsp_valid   (i_lb_rsp_valid),
+      .i_lb_rsp_data    (i_lb_rsp_data),
+      .o_win_we         (win_we),
+      .o_win_line       (win_line),
+      .o_win_wdata      (win_wdata),
+      .o_cur_we         (cur_we),
+      .o_cur_line       (cur_line),
+      .o_cur_wdata      (cur_wdata)
+  );
+
+  // ===========================================================================
+  // Output sequence
+  // ===========================================================================
+
+  logic       adv;
+  logic       out_half_r;
+  logic       seq_active_r;
+  logic [3:0] seq_line_r;
+  logic [2:0] seq_pair_r;
+  logic       seq_block16;
+  logic       seq_emit;
+  logic       seq_line_end;
+  logic       seq_block_end;
+  logic       seq_chain;
+  logic       seq_begin;
+
+  assign seq_block16   = half_block16_r[out_half_r];
+  assign seq_emit      = seq_active_r && adv;
+  assign seq_line_end  = seq_pair_r == (seq_block16 ? 3'd7 : 3'd3);
+  assign seq_block_end = seq_line_end && (seq_line_r == (seq_block16 ? 4'd15 : 4'd7));
+  assign seq_chain     = seq_emit && seq_block_end && (half_state_r[!out_half_r] == HALF_READY);
+  assign seq_begin     = !seq_active_r && (half_state_r[out_half_r] == HALF_READY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_half_r   <= 1'b0;
+      seq_active_r <= 1'b0;
+      seq_line_r   <= '0;
+      seq_pair_r   <= '0;
+    end else begin
+      if (seq_begin) begin
+        seq_active_r <= 1'b1;
+        seq_line_r   <= '0;
+        seq_pair_r   <= '0;
+      end else if (seq_emit) begin
+        if (seq_block_end) begin
+          out_half_r   <= !out_half_r;
+          seq_active_r <= seq_chain;
+          seq_line_r   <= '0;
+          seq_pair_r   <= '0;
+        end else if (seq_line_end) begin
+          seq_line_r <= seq_line_r + 1'b1;
+          seq_pair_r <= '0;
+        end else begin
+          seq_pair_r <= seq_pair_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // half hand-over between loads and output
+  always_comb begin
+    half_state_nxt = half_state_r;
+    if (load_start) begin
+      half_state_nxt[load_half_r] = HALF_LOADING;
+    end
+    if (load_done) begin
+      half_state_nxt[load_half_r] = HALF_READY;
+    end
+    if (seq_begin) begin
+      half_state_nxt[out_half_r] = HALF_OUTPUT;
+    end
+    if (seq_emit && seq_block_end) begin
+      half_state_nxt[out_half_r] = HALF_FREE;
+    end
+    if (seq_chain) begin
+      half_state_nxt[!out_half_r] = HALF_OUTPUT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int h = 0; h < 2; h++) begin
+        half_state_r[h] <= HALF_FREE;
+      end
+    end else begin
+      half_state_r <= half_state_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Window and current pixel stores
+  // ===========================================================================
+
+  // Even and odd window lines sit in separate RAMs so that lines j and j+1 of
+  // every reference are read in the same cycle.
+  localparam int unsigned EVEN_DEPTH = 2 * EVEN_LINES;
+  localparam int unsigned ODD_DEPTH = 2 * ODD_LINES;
+  localparam int unsigned EVEN_ADDR_W = $clog2(EVEN_DEPTH);
+  localparam int unsigned ODD_ADDR_W = $clog2(ODD_DEPTH);
+
+  // lines j and j+1 hold entries j/2 of the even store and j/2 of the odd
+  // store, except that an odd j takes the next even entry
+  logic [            3:0] read_even_line;
+  logic [EVEN_ADDR_W-1:0] read_even_addr;
+  logic [ ODD_ADDR_W-1:0] read_odd_addr;
+
+  assign read_even_line = 4'(seq_line_r[3:1]) + 4'(seq_line_r[0]);
+  assign read_even_addr = out_half_r ? EVEN_ADDR_W'(EVEN_LINES) + EVEN_ADDR_W'(read_even_line)
+                                     : EVEN_ADDR_W'(read_even_line);
+  assign read_odd_addr = {out_half_r, seq_line_r[3:1]};
+
+  logic [NUM_REFS-1:0][WIN_W-1:0] even_rdata;
+  logic [NUM_REFS-1:0][WIN_W-1:0] odd_rdata;
+  logic [  WORD_W-1:0]            cur_rdata;
+
+  for (genvar k = 0; k < NUM_REFS; k++) begin : g_window
+    logic                   even_we;
+    logic                   odd_we;
+    logic [EVEN_ADDR_W-1:0] even_waddr;
+    logic [ ODD_ADDR_W-1:0] odd_waddr;
+
+    assign even_we = win_we[k] && !win_line[k][0];
+    assign odd_we = win_we[k] && win_line[k][0];
+    assign even_waddr = load_half_r ? EVEN_ADDR_W'(EVEN_LINES) + EVEN_ADDR_W'(win_line[k][4:1])
+                                    : EVEN_ADDR_W'(win_line[k][4:1]);
+    assign odd_waddr = {load_half_r, win_line[k][ODD_ADDR_W-1:1]};
+
+    vtnr_ram_1r1w #(
+        .DEPTH(EVEN_DEPTH),
+        .WIDTH(WIN_W)
+    ) u_even (
+        .i_clk    (i_clk),
+        .i_wr_en  (even_we),
+        .i_wr_addr(even_waddr),
+        .i_wr_data(win_wdata[k]),
+        .i_rd_en  (seq_emit),
+        .i_rd_addr(read_even_addr),
+        .o_rd_data(even_rdata[k])
+    );
+
+    vtnr_ram_1r1w #(
+        .DEPTH(ODD_DEPTH),
+        .WIDTH(WIN_W)
+    ) u_odd (
+        .i_clk    (i_clk),
+        .i_wr_en  (odd_we),
+        .i_wr_addr(odd_waddr),
+        .i_wr_data(win_wdata[k]),
+        .i_rd_en  (seq_emit),
+        .i_rd_addr(read_odd_addr),
+        .o_rd_data(odd_rdata[k])
+    );
+  end
+
+  vtnr_ram_1r1w #(
+      .DEPTH(2 * MAX_BLOCK),
+      .WIDTH(WORD_W)
+  ) u_current (
+      .i_clk    (i_clk),
+      .i_wr_en  (cur_we),
+      .i_wr_addr({load_half_r, cur_line}),
+      .i_wr_data(cur_wdata),
+      .i_rd_en  (seq_emit),
+      .i_rd_addr({out_half_r, seq_line_r}),
+      .o_rd_data(cur_rdata)
+  );
+
+  // ===========================================================================
+  // Beat pipeline
+  // ===========================================================================
+
+  // stage 1: beat position and block fields, RAM read in flight
+  logic                  p1_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // keep is already folded into p1_use_r
+  block_t                p1_block_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  p1_block16_r;
+  logic   [NUM_REFS-1:0] p1_use_r;
+  logic   [         3:0] p1_line_r;
+  logic   [         2:0] p1_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+    end else if (adv) begin
+      p1_valid_r <= seq_emit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_emit) begin
+      p1_block_r   <= half_block_r[out_half_r];
+      p1_block16_r <= seq_block16;
+      p1_use_r     <= half_use_r[out_half_r];
+      p1_line_r    <= seq_line_r;
+      p1_pair_r    <= seq_pair_r;
+    end
+  end
+
+  // stage 2: samples of every reference for both lanes
+  typedef struct packed {
+    logic [SEG_PIXELS-1:0][PIXEL_W-1:0] pixels;
+    logic [SEG_PIXELS-1:0]              outside;
+    logic                               line_outside;
+  } win_line_t;
+
+  logic      [NUM_REFS-1:0][   LANES-1:0][3:0][PIXEL_W-1:0] sample;
+  logic      [   LANES-1:0][NUM_REFS-1:0]                   sample_ok;
+  pix_beat_t                                                beat_nxt;
+  logic      [ LB_LINE_W:0]                                 ring_sum;
+
+  always_comb begin
+    for (int k = 0; k < NUM_REFS; k++) begin
+      win_line_t upper;
+      win_line_t lower;
+      logic [1:0] fx;
+      logic [1:0] fy;
+      upper = p1_line_r[0] ? odd_rdata[k] : even_rdata[k];
+      lower = p1_line_r[0] ? even_rdata[k] : odd_rdata[k];
+      fx    = p1_block_r.vec[k].x[1:0];
+      fy    = p1_block_r.vec[k].y[1:0];
+      for (int l = 0; l < LANES; l++) begin
+        logic [4:0] col;
+        logic       bad;
+        col = {1'b0, p1_pair_r, 1'(l)};
+        sample[k][l][0] = upper.pixels[col];
+        sample[k][l][1] = upper.pixels[col+5'd1];
+        sample[k][l][2] = lower.pixels[col];
+        sample[k][l][3] = lower.pixels[col+5'd1];
+        bad = upper.line_outside || upper.outside[col] ||
+              ((fx != 2'd0) && (upper.line_outside || upper.outside[col + 5'd1])) ||
+              ((fy != 2'd0) && (lower.line_outside || lower.outside[col])) ||
+              ((fx != 2'd0) && (fy != 2'd0) &&
+               (lower.line_outside || lower.outside[col + 5'd1]));
+        sample_ok[l][k] = p1_use_r[k] && !bad;
+      end
+    end
+  end
+
+  assign ring_sum = (LB_LINE_W + 1)'(p1_block_r.lb_line) + (LB_LINE_W + 1)'(p1_line_r);
+
+  always_comb begin
+    beat_nxt = '0;
+    beat_nxt.ctx = p1_block_r.ctx;
+    beat_nxt.rowseq = p1_block_r.rowseq;
+    beat_nxt.line       = (ring_sum >= (LB_LINE_W + 1)'(LB_LINES))
+                          ? LB_LINE_W'(ring_sum - (LB_LINE_W + 1)'(LB_LINES))
+                          : LB_LINE_W'(ring_sum);
+    beat_nxt.row_line = p1_block_r.lb_line;
+    beat_nxt.bx = p1_block_r.bx;
+    beat_nxt.by = p1_block_r.by;
+    beat_nxt.pair = p1_pair_r;
+    beat_nxt.line_last = p1_pair_r == (p1_block16_r ? 3'd7 : 3'd3);
+    beat_nxt.block_last = beat_nxt.line_last && (p1_line_r == (p1_block16_r ? 4'd15 : 4'd7));
+    beat_nxt.row_last = p1_block_r.row_last;
+    beat_nxt.frame_last = p1_block_r.frame_last;
+    for (int l = 0; l < LANES; l++) begin
+      beat_nxt.cur[l] = cur_rdata[{p1_pair_r, 1'(l)}*PIXEL_W+:PIXEL_W];
+    end
+    beat_nxt.cand_valid = sample_ok;
+  end
+
+  logic                                                  p2_valid_r;
+  pix_beat_t                                             p2_beat_r;
+  logic      [NUM_REFS-1:0][LANES-1:0][3:0][PIXEL_W-1:0] p2_sample_r;
+  logic      [NUM_REFS-1:0][      1:0]                   p2_fx_r;
+  logic      [NUM_REFS-1:0][      1:0]                   p2_fy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r <= 1'b0;
+    end else if (adv) begin
+      p2_valid_r <= p1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv && p1_valid_r) begin
+      p2_beat_r   <= beat_nxt;
+      p2_sample_r <= sample;
+      for (int k = 0; k < NUM_REFS; k++) begin
+        p2_fx_r[k] <= p1_block_r.vec[k].x[1:0];
+        p2_fy_r[k] <= p1_block_r.vec[k].y[1:0];
+      end
+    end
+  end
+
+  // stages 3 to 6: interpolation, block fields alongside
+  logic [NUM_REFS-1:0][LANES-1:0][PIXEL_W-1:0] cand;
+
+  for (genvar k = 0; k < NUM_REFS; k++) begin : g_ref
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      vtnr_warp_interp u_interp (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en  (adv),
+          .i_a   (p2_sample_r[k][l][0]),
+          .i_b   (p2_sample_r[k][l][1]),
+          .i_c   (p2_sample_r[k][l][2]),
+          .i_d   (p2_sample_r[k][l][3]),
+          .i_fx  (p2_fx_r[k]),
+          .i_fy  (p2_fy_r[k]),
+          .o_cand(cand[k][l])
+      );
+    end
+  end
+
+  logic      [STAGES-1:0] tail_valid_r;
+  pix_beat_t [STAGES-1:0] tail_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r <= '0;
+    end else if (adv) begin
+      tail_valid_r <= {tail_valid_r[STAGES-2:0], p2_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      tail_beat_r <= {tail_beat_r[STAGES-2:0], p2_beat_r};
+    end
+  end
+
+  assign adv          = !tail_valid_r[STAGES-1] || i_beat_ready;
+  assign o_beat_valid = tail_valid_r[STAGES-1];
+
+  always_comb begin
+    o_beat = tail_beat_r[STAGES-1];
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        o_beat.cand[l][k] = cand[k][l];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
+      o_beat
+  ));
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_desc_valid && !o_desc_ready |=> i_desc_valid && $stable(
+      i_desc
+  ));
+  a_load_half_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_start |-> half_state_r[load_half_r] == HALF_FREE);
+  a_output_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_active_r |-> half_state_r[out_half_r] == HALF_OUTPUT);
+  a_done_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_done |-> half_state_r[load_half_r] == HALF_LOADING);
+  a_window_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_emit |-> (5'(seq_line_r) + 5'd1 <= (seq_block16 ? 5'd16 : 5'd8)));
+  for (genvar k = 0; k < NUM_REFS; k++) begin : g_post_check
+    a_post_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_post_valid[k] && !i_post_ready[k] |=> o_post_valid[k] && $stable(
+        o_post[k]
+    ));
+  end
+`endif
 
 endmodule

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/vtnr_model_pkg.sv

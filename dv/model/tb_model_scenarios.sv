@@ -1,0 +1,444 @@
+// =============================================================================
+// tb_model_scenarios.sv : reference model against hand-derived outcomes
+// =============================================================================
+
+module tb_model_scenarios;
+  import vtnr_model_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned SIZE = 64;
+
+  logic        clk = 1'b0;
+  int unsigned cycles = 0;
+  int unsigned seed = 1;
+  int unsigned errors = 0;
+  string       scenario = "";
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles in %s", cycles, scenario);
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  typedef int unsigned image_t[];
+
+  function automatic void expect_int(string what, longint got, longint want);
+    if (got == want) return;
+    errors++;
+    $display("ERROR %s seed %0d: %s expected %0d got %0d", scenario, seed, what, want, got);
+  endfunction
+
+  function automatic vtnr_model_cfg base_cfg();
+    vtnr_model_cfg cfg = new();
+    cfg.width      = SIZE;
+    cfg.height     = SIZE;
+    cfg.depth_code = 0;
+    cfg.block16    = 1'b1;
+    cfg.hist_depth = 5;
+    cfg.weight     = 256;
+    foreach (cfg.slot_base[s]) cfg.slot_base[s] = 64'h2_0000_0000 + 64'h4_0000 * s;
+    return cfg;
+  endfunction
+
+  function automatic image_t noise_image(int unsigned width, int unsigned height,
+                                         int unsigned mask);
+    image_t image = new[width * height];
+    foreach (image[i]) image[i] = $urandom() & mask;
+    return image;
+  endfunction
+
+  // smooth texture with a little fixed grain, shifted by whole pixels
+  function automatic image_t texture_image(int unsigned width, int unsigned height, int shift_x,
+                                           int shift_y, int unsigned salt);
+    image_t image = new[width * height];
+    real    u;
+    real    v;
+    int     grain;
+    for (int y = 0; y < int'(height); y++) begin
+      for (int x = 0; x < int'(width); x++) begin
+        u = real'(x - shift_x);
+        v = real'(y - shift_y);
+        grain = ((x - shift_x) * 7 + (y - shift_y) * 13 + int'(salt)) & 7;
+        image[y*width+x] = int'(120.0 + 50.0 * $sin(u / 5.0 + salt) * $cos(v / 7.0) +
+                                40.0 * $sin((u + v) / 11.0)) + grain;
+      end
+    end
+    return image;
+  endfunction
+
+  task automatic send_frame(vtnr_model model, image_t image, int unsigned width,
+                            int unsigned height);
+    for (int y = 0; y < int'(height); y++) begin
+      @(posedge clk);
+      for (int x = 0; x < int'(width); x++)
+      model.push_beat(16'(image[y*width+x]), x == 0 && y == 0, x == int'(width) - 1);
+    end
+  endtask
+
+  function automatic vtnr_model_frame pop(vtnr_model model);
+    vtnr_model_frame f;
+    if (!model.pop_frame(f)) begin
+      errors++;
+      $display("ERROR %s seed %0d: no frame ready", scenario, seed);
+      f = new();
+      f.cfg = new();
+    end
+    return f;
+  endfunction
+
+  function automatic vtnr_model start(vtnr_model_cfg cfg);
+    vtnr_model model = new();
+    model.write_live(cfg);
+    model.write_commit();
+    model.write_enable(1'b1);
+    return model;
+  endfunction
+
+  // ===========================================================================
+  // Commit check
+  // ===========================================================================
+
+  task automatic commit_check();
+    vtnr_model       model = new();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model_frame f;
+    image_t          image = noise_image(SIZE, SIZE, 32'hFF);
+
+    scenario = "commit";
+    model.write_enable(1'b1);
+
+    // the reset set has every slot at 0, so it overlaps and is refused
+    model.write_commit();
+    model.push_beat(16'h12, 1'b1, 1'b0);
+    expect_int("refused reset set", model.last_commit_refused(), 1);
+    expect_int("start without a committed set counted", model.unexpected_beats, 1);
+    expect_int("frames begun", model.frames_begun(), 0);
+
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    f = pop(model);
+    expect_int("accepted set", model.last_commit_refused(), 0);
+    expect_int("frame 0 events", f.events, 7'h01);
+
+    // refused width keeps the previous set, and CONFIG_ERR belongs to the frame
+    cfg.width = 63;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    f = pop(model);
+    expect_int("width 63 refused", model.last_commit_refused(), 1);
+    expect_int("frame 1 width", f.cfg.width, SIZE);
+    expect_int("frame 1 events", f.events, 7'h21);
+    expect_int("frame 1 references", f.num_refs, 1);
+
+    // slots touching at the committed size pass, overlapping by 4 KB fail
+    cfg = base_cfg();
+    foreach (cfg.slot_base[s]) cfg.slot_base[s] = 64'h1000_0000 + 64'h4000 * s;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    f = pop(model);
+    expect_int("slots 16 KB apart", model.last_commit_refused(), 0);
+    expect_int("new bases flush", f.flushed_before, 1);
+    foreach (cfg.slot_base[s]) cfg.slot_base[s] = 64'h1000_0000 + 64'h3000 * s;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    f = pop(model);
+    expect_int("slots 12 KB apart", model.last_commit_refused(), 1);
+
+    // range, history, weight and the top of the address space
+    cfg = base_cfg();
+    cfg.search_range = 3;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    expect_int("range 3", model.last_commit_refused(), 1);
+    cfg = base_cfg();
+    cfg.hist_depth = 6;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    expect_int("history 6", model.last_commit_refused(), 1);
+    cfg = base_cfg();
+    cfg.weight = 257;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    expect_int("weight 257", model.last_commit_refused(), 1);
+    cfg = base_cfg();
+    cfg.slot_base[5] = 64'hFF_FFFF_F000;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    expect_int("slot past 2^40", model.last_commit_refused(), 1);
+    expect_int("unexpected beats", model.unexpected_beats, 1);
+  endtask
+
+  // ===========================================================================
+  // History, slots and flush causes
+  // ===========================================================================
+
+  task automatic history_rules();
+    vtnr_model_cfg cfg = base_cfg();
+    vtnr_model model;
+    vtnr_model_frame f;
+    image_t image = noise_image(SIZE, SIZE, 32'hFF);
+    int unsigned want_refs[12] = '{0, 1, 2, 2, 2, 0, 1, 0, 1, 2, 0, 1};
+    int unsigned want_list[12] = '{1, 2, 3, 4, 4, 1, 2, 1, 2, 3, 1, 2};
+
+    scenario = "history";
+    cfg.hist_depth = 3;
+    model = start(cfg);
+    for (int n = 0; n < 12; n++) begin
+      // frame 5 after FLUSH, 7 after a size change, 10 after a depth change;
+      // frame 9 changes only the weight, which keeps the list
+      if (n == 5) model.write_flush();
+      if (n == 7 || n == 9 || n == 10) begin
+        if (n == 7) cfg.height = SIZE + 16;
+        if (n == 9) cfg.weight = 100;
+        if (n == 10) cfg.depth_code = 1;
+        model.write_live(cfg);
+        model.write_commit();
+      end
+      if (n == 7) image = noise_image(SIZE, SIZE + 16, 32'hFF);
+      send_frame(model, image, SIZE, n >= 7 ? SIZE + 16 : SIZE);
+      f = pop(model);
+      expect_int($sformatf("frame %0d number", n), f.frame_num, n);
+      expect_int($sformatf("frame %0d slot", n), f.slot, n % 6);
+      expect_int($sformatf("frame %0d references", n), f.num_refs, want_refs[n]);
+      expect_int($sformatf("frame %0d flushed", n), f.flushed_before, n == 5 || n == 7 || n == 10);
+      if (f.num_refs > 0) expect_int($sformatf("frame %0d reference 1", n), f.ref_frame[0], n - 1);
+      if (f.num_refs > 1) expect_int($sformatf("frame %0d reference 2", n), f.ref_frame[1], n - 2);
+      expect_int($sformatf("frame %0d valid flags", n), f.field_valid[0], (1 << want_refs[n]) - 1);
+      expect_int($sformatf("list after frame %0d", n), model.history_length(), want_list[n]);
+    end
+
+    // HISTORY 1 never references, even with a full list
+    cfg = base_cfg();
+    cfg.hist_depth = 1;
+    model = start(cfg);
+    for (int n = 0; n < 3; n++) begin
+      send_frame(model, image, SIZE, SIZE);
+      f = pop(model);
+      expect_int($sformatf("history 1 frame %0d references", n), f.num_refs, 0);
+      expect_int($sformatf("history 1 frame %0d output", n), f.out_pix[77], image[77]);
+    end
+  endtask
+
+  // ===========================================================================
+  // Read and write errors
+  // ===========================================================================
+
+  task automatic read_errors();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    image_t          images           [4];
+    longint unsigned tile;
+    int unsigned     a;
+    int unsigned     b;
+    int unsigned     c;
+
+    scenario = "read errors";
+    for (int n = 0; n < 4; n++) images[n] = noise_image(SIZE, SIZE, 32'hFF);
+    model = start(cfg);
+
+    // strip 1, tile row 2 of slot 1 holds x 16..31, y 16..23: block 5 at B = 16
+    tile  = cfg.slot_base[1] + (1 * SIZE + 16) * 32;
+    model.add_read_error(tile + 100, tile + 101, 2);
+    for (int n = 0; n < 4; n++) send_frame(model, images[n], SIZE, SIZE);
+
+    f = pop(model);
+    f = pop(model);
+    expect_int("frame 1 events", f.events, 7'h01);
+    f = pop(model);
+    expect_int("frame 2 READ_ERR", f.events, 7'h09);
+    expect_int("frame 2 failed references", f.read_failed, 4'b0001);
+    expect_int("frame 2 first failed block", f.read_fail_block[0], 5);
+    for (int blk = 0; blk < 16; blk++) begin
+      expect_int($sformatf("frame 2 block %0d valid", blk), f.field_valid[blk], blk < 5 ? 3 : 2);
+      expect_int($sformatf("frame 2 block %0d keep", blk), f.keep[blk], blk < 5 ? 3 : 2);
+    end
+
+    // block 4 takes the median of three, block 5 averages with frame 0 only
+    a = images[2][20*SIZE+3];
+    b = images[1][20*SIZE+3];
+    c = images[0][20*SIZE+3];
+    expect_int("frame 2 pixel (3, 20)", f.out_pix[20*SIZE+3],
+               a > b ? (b > c ? b : (a > c ? c : a)) : (a > c ? a : (b > c ? c : b)));
+    a = images[2][16*SIZE+16];
+    c = images[0][16*SIZE+16];
+    expect_int("frame 2 pixel (16, 16)", f.out_pix[16*SIZE+16], (a + c + 1) / 2);
+
+    f = pop(model);
+    expect_int("frame 3 failed references", f.read_failed, 4'b0010);
+    expect_int("frame 3 first failed block", f.read_fail_block[1], 5);
+    expect_int("frame 3 block 15 valid", f.field_valid[15], 4'b0101);
+  endtask
+
+  task automatic write_errors();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    image_t          image = noise_image(SIZE, SIZE, 32'hFF);
+
+    scenario = "write errors";
+    model = start(cfg);
+
+    // strip 2, line 40 of slot 2 lies in block row 2
+    model.add_write_error(cfg.slot_base[2] + (2 * SIZE + 40) * 32,
+                          cfg.slot_base[2] + (2 * SIZE + 40) * 32 + 1, 3);
+    for (int n = 0; n < 4; n++) send_frame(model, image, SIZE, SIZE);
+
+    void'(pop(model));
+    void'(pop(model));
+    f = pop(model);
+    expect_int("frame 2 WRITE_ERR", f.events, 7'h11);
+    expect_int("frame 2 failed row", f.write_fail_row, 2);
+
+    // a poisoned tile excludes without a read response, so no READ_ERR
+    f = pop(model);
+    expect_int("frame 3 events", f.events, 7'h01);
+    expect_int("frame 3 failed references", f.read_failed, 4'b0001);
+    expect_int("frame 3 first failed block", f.read_fail_block[0], 8);
+    expect_int("frame 3 block 7 valid", f.field_valid[7], 4'b0111);
+    expect_int("frame 3 block 8 valid", f.field_valid[8], 4'b0110);
+
+    // the slot is clear again once frame 8 writes it
+    for (int n = 4; n < 8; n++) send_frame(model, image, SIZE, SIZE);
+    model.clear_errors();
+    send_frame(model, image, SIZE, SIZE);
+    send_frame(model, image, SIZE, SIZE);
+    repeat (5) void'(pop(model));
+    f = pop(model);
+    expect_int("frame 9 events", f.events, 7'h01);
+    expect_int("frame 9 failed references", f.read_failed, 4'b0000);
+  endtask
+
+  // ===========================================================================
+  // Motion and scene cut
+  // ===========================================================================
+
+  task automatic motion();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    int unsigned     exact;
+
+    scenario                 = "motion";
+    model                    = new();
+    model.estimators_present = 1'b1;
+    model.stats_present      = 1'b1;
+    model.write_live(cfg);
+    model.write_commit();
+    model.write_enable(1'b1);
+
+    // Content moves 4 right and 4 up per frame, so v1 = (-16, +16) quarter pixels.
+    // A whole decimated pixel is used because a coarse result one decimated pixel
+    // off leaves the true vector outside the first fine round.
+    for (int n = 0; n < 3; n++)
+      send_frame(model, texture_image(SIZE, SIZE, 4 * n, -4 * n, 5), SIZE, SIZE);
+    void'(pop(model));
+    f = pop(model);
+    exact = 0;
+    for (int by = 1; by < 3; by++) begin
+      for (int bx = 1; bx < 3; bx++) begin
+        if ($signed(
+                f.field_vx[by*4+bx][0]
+            ) == -16 && $signed(
+                f.field_vy[by*4+bx][0]
+            ) == 16 && f.sad[by*4+bx][0] == 0)
+          exact++;
+      end
+    end
+    if ($test$plusargs("debug"))
+      foreach (f.sad[blk])
+        $display(
+            "block %0d vector (%0d, %0d) sad %0d dev %0d",
+            blk,
+            $signed(
+                f.field_vx[blk][0]
+            ),
+            $signed(
+                f.field_vy[blk][0]
+            ),
+            f.sad[blk][0],
+            f.block_dev[blk]
+        );
+    expect_int("frame 1 inner blocks at (-16, 16) with zero SAD", exact, 4);
+    expect_int("frame 1 statistics count", f.stats[70], 16);
+    expect_int("frame 1 statistics frame number", f.stats[69][31:16], 1);
+    expect_int("frame 1 events", f.events, 7'h41);
+
+    // composition predicts v1 plus frame 1's own vector for frame 2's second reference
+    f = pop(model);
+    expect_int("frame 2 inner vector x to frame 0", $signed(f.field_vx[5][1]), -32);
+    expect_int("frame 2 inner vector y to frame 0", $signed(f.field_vy[5][1]), 32);
+    expect_int("frame 2 inner SAD to frame 0", f.sad[5][1], 0);
+  endtask
+
+  task automatic scene_cut();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+
+    scenario = "scene cut";
+    cfg.excl_mult = 4;
+    model = new();
+    model.estimators_present = 1'b1;
+    model.write_live(cfg);
+    model.write_commit();
+    model.write_enable(1'b1);
+
+    // three frames of one texture, then unrelated noise, then the noise again
+    for (int n = 0; n < 3; n++) send_frame(model, texture_image(SIZE, SIZE, 0, 0, 9), SIZE, SIZE);
+    send_frame(model, noise_image(SIZE, SIZE, 32'hFF), SIZE, SIZE);
+    send_frame(model, texture_image(SIZE, SIZE, 0, 0, 9), SIZE, SIZE);
+    send_frame(model, texture_image(SIZE, SIZE, 0, 0, 9), SIZE, SIZE);
+    for (int n = 0; n < 3; n++) begin
+      f = pop(model);
+      expect_int($sformatf("frame %0d scene cut", n), f.scene_cut, 0);
+    end
+    f = pop(model);
+    expect_int("frame 3 scene cut", f.scene_cut, 1);
+    expect_int("frame 3 events", f.events, 7'h03);
+    f = pop(model);
+    expect_int("frame 4 references", f.num_refs, 4);
+    expect_int("frame 4 keeps only reference 1 at most", f.keep[6] & 4'b1110, 0);
+    f = pop(model);
+    expect_int("frame 5 references", f.num_refs, 2);
+    expect_int("frame 5 second reference", f.ref_frame[1], 3);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+
+    commit_check();
+    history_rules();
+    read_errors();
+    write_errors();
+    motion();
+    scene_cut();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

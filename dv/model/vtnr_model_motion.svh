@@ -1,0 +1,325 @@
+// =============================================================================
+// vtnr_model_motion.svh : coarse, fine and composed motion search
+// =============================================================================
+
+// Included inside class vtnr_model.
+
+  // ===========================================================================
+  // Candidate order
+  // ===========================================================================
+
+  // lower cost, then smaller |vx| + |vy|, then first in raster order
+  static function bit better(longint unsigned cost, int vx, int vy, longint unsigned best_cost,
+                             int best_x, int best_y);
+    int length = (vx < 0 ? -vx : vx) + (vy < 0 ? -vy : vy);
+    int best_length = (best_x < 0 ? -best_x : best_x) + (best_y < 0 ? -best_y : best_y);
+
+    if (cost != best_cost) return cost < best_cost;
+    if (length != best_length) return length < best_length;
+    if (vy != best_y) return vy < best_y;
+    return vx < best_x;
+  endfunction
+
+  static function int abs_of(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // ===========================================================================
+  // Block SAD against a clamped, interpolated reference
+  // ===========================================================================
+
+  // Block pixels outside the frame take the edge pixel's value, while the
+  // reference position keeps the block coordinate and is clamped per sample.
+  static function int unsigned block_sad(vtnr_model_frame f, vtnr_model_frame ref_frame, int x0,
+                                         int y0, int block, int vx, int vy);
+    int          ox = vx >>> 2;
+    int          oy = vy >>> 2;
+    int          fx = vx & 3;
+    int          fy = vy & 3;
+    int unsigned sum = 0;
+    int unsigned p;
+    int unsigned r;
+
+    for (int j = 0; j < block; j++) begin
+      for (int i = 0; i < block; i++) begin
+        p = pix_clamped(f, x0 + i, y0 + j);
+        r = interp_clamped(ref_frame, x0 + i + ox, y0 + j + oy, fx, fy);
+        sum += p > r ? p - r : r - p;
+      end
+    end
+    return sum;
+  endfunction
+
+  // Every vector lies within [-4R, 4R], so a window of B + 2R + 1 samples per
+  // axis around the block holds every clamped sample that matching can read.
+  protected function void load_windows(vtnr_model_frame f, geom_t g, int bx, int by);
+    int block = int'(g.block);
+    int range = int'(f.cfg.search_range);
+    int column[];
+    int line[];
+
+    window_x0 = bx * block - range;
+    window_y0 = by * block - range;
+    window_side = block + 2 * range + 1;
+    column = new[window_side];
+    line = new[window_side];
+    for (int i = 0; i < window_side; i++) begin
+      column[i] = clamp(window_x0 + i, 0, int'(g.width) - 1);
+      line[i]   = clamp(window_y0 + i, 0, int'(g.height) - 1) * int'(g.width);
+    end
+    for (int k = 0; k < int'(f.num_refs); k++) begin
+      for (int j = 0; j < window_side; j++)
+      for (int i = 0; i < window_side; i++)
+      window[k][j*window_side+i] = cur_refs[k].stored_pix[line[j]+column[i]];
+    end
+  endfunction
+
+  // warp of one pixel from the loaded window, as warp_of computes it
+  protected function bit window_warp(int k, int x, int y, int vx, int vy, int width, int height,
+                                     output int unsigned value);
+    int ix = x + (vx >>> 2);
+    int iy = y + (vy >>> 2);
+    int fx = vx & 3;
+    int fy = vy & 3;
+    int at = (iy - window_y0) * window_side + ix - window_x0;
+
+    value = 0;
+    if (ix < 0 || iy < 0 || ix + (fx != 0 ? 1 : 0) >= width || iy + (fy != 0 ? 1 : 0) >= height)
+      return 1'b0;
+    if (fx == 0 && fy == 0) value = window[k][at];
+    else
+      value = ((4 - fx) * (4 - fy) * window[k][at] + fx * (4 - fy) * window[k][at+1] +
+               (4 - fx) * fy * window[k][at+window_side] +
+               fx * fy * window[k][at+window_side+1] + 8) >> 4;
+    return 1'b1;
+  endfunction
+
+  // SAD of one vector, remembering the samples it read
+  protected function int unsigned match(int k, vtnr_model_frame f, geom_t g, int bx, int by, int vx,
+                                        int vy);
+    int          block = int'(g.block);
+    int          side = window_side;
+    int          fx = vx & 3;
+    int          fy = vy & 3;
+    int          wa = (4 - fx) * (4 - fy);
+    int          wb = fx * (4 - fy);
+    int          wc = (4 - fx) * fy;
+    int          wd = fx * fy;
+    int          origin;
+    int          at;
+    int          r;
+    int          p;
+    int unsigned sum = 0;
+
+    searched[k].push_back(match_source(bx * block, by * block, block, vx, vy, g));
+    origin = (by * block + (vy >>> 2) - window_y0) * side + bx * block + (vx >>> 2) - window_x0;
+    for (int j = 0; j < block; j++) begin
+      for (int i = 0; i < block; i++) begin
+        at = origin + j * side + i;
+        if (fx == 0 && fy == 0) r = window[k][at];
+        else
+          r = (wa * window[k][at] + wb * window[k][at+1] + wc * window[k][at+side] +
+               wd * window[k][at+side+1] + 8) >> 4;
+        p = block_pix[j*block+i];
+        sum += p > r ? p - r : r - p;
+      end
+    end
+    return sum;
+  endfunction
+
+  // ===========================================================================
+  // Decimated and field band reads
+  // ===========================================================================
+
+  protected function byte dec_failure(vtnr_model_frame ref_frame, geom_t g, int xd0, int xd1,
+                                      int yd0, int yd1);
+    longint unsigned base = ref_frame.cfg.slot_base[ref_frame.slot] + g.frame_pages * PAGE_BYTES;
+    longint unsigned addr;
+    byte             worst = FAIL_NONE;
+
+    for (int yd = yd0; yd <= yd1; yd++) begin
+      for (int beat = xd0 / STRIP_PIXELS; beat <= xd1 / STRIP_PIXELS; beat++) begin
+        addr = base + (longint'(yd) * g.dec_stride + beat) * BEAT_BYTES;
+        if (range_hit(addr, addr + BEAT_BYTES)) worst = FAIL_RANGE;
+        else if (slot_failed[ref_frame.slot] && (4 * yd) / int'(g.block) >=
+               int'(slot_fail_row[ref_frame.slot]) && worst < FAIL_SLOT)
+          worst = FAIL_SLOT;
+      end
+    end
+    return worst;
+  endfunction
+
+  protected function byte field_failure(vtnr_model_frame ref_frame, geom_t g, int ex, int ey);
+    longint unsigned base = ref_frame.cfg.slot_base[ref_frame.slot] +
+      (g.frame_pages + g.dec_pages) * PAGE_BYTES;
+    longint unsigned addr = base + (longint'(ey) * g.blocks_x + ex) * 16;
+
+    if (range_hit(addr, addr + 16)) return FAIL_RANGE;
+    if (slot_failed[ref_frame.slot] && ey >= int'(slot_fail_row[ref_frame.slot])) return FAIL_SLOT;
+    return FAIL_NONE;
+  endfunction
+
+  // ===========================================================================
+  // Block estimate
+  // ===========================================================================
+
+  protected function void estimate_block(vtnr_model_frame f, geom_t g, int bx, int by, int left_x,
+                                         int left_y, ref int vec_x[NUM_REFS],
+                                         ref int vec_y[NUM_REFS], ref int unsigned sad[NUM_REFS],
+                                         output int coarse_x, output int coarse_y);
+    vtnr_model_frame ref1 = cur_refs[0];
+    int              block = int'(g.block);
+    int              range = int'(f.cfg.search_range);
+    int              limit = 4 * range;
+    int              span = (range + 3) / 4;
+    int              dec_w = int'(g.dec_width);
+    int              dec_h = int'(g.dec_height);
+    int              sx                               [4];
+    int              sy                               [4];
+    int unsigned     dc;
+    int unsigned     dr;
+    longint unsigned cost;
+    longint unsigned best_cost;
+    int              best_x;
+    int              best_y;
+    int              centre_x;
+    int              centre_y;
+    int              round_x;
+    int              round_y;
+    int              vx;
+    int              vy;
+    int              ex;
+    int              ey;
+    int              entry;
+    byte             cause;
+
+    load_windows(f, g, bx, by);
+
+    // coarse search on the decimated copies
+    for (int i = 0; i < 4; i++) begin
+      sx[i] = clamp(f.cfg.block16 ? 4 * bx + i : 2 * bx - 1 + i, 0, dec_w - 1);
+      sy[i] = clamp(f.cfg.block16 ? 4 * by + i : 2 * by - 2 + i, 0, dec_h - 1);
+    end
+    best_cost = '1;
+    best_x    = 0;
+    best_y    = 0;
+    for (int cy = -span; cy <= span; cy++) begin
+      for (int cx = -span; cx <= span; cx++) begin
+        cost = 0;
+        for (int j = 0; j < 4; j++) begin
+          for (int i = 0; i < 4; i++) begin
+            dc = f.dec[sy[j]*dec_w+sx[i]];
+            dr = ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)];
+            cost += dc > dr ? dc - dr : dr - dc;
+          end
+        end
+        cost += longint'(f.cfg.penalty) * (abs_of(cx - left_x) + abs_of(cy - left_y));
+        if (better(cost, cx, cy, best_cost, best_x, best_y)) begin
+          best_cost = cost;
+          best_x    = cx;
+          best_y    = cy;
+        end
+      end
+    end
+    coarse_x = best_x;
+    coarse_y = best_y;
+    cause = dec_failure(
+        ref1,
+        g,
+        clamp(
+            sx[0] - span, 0, dec_w - 1
+        ),
+        clamp(
+            sx[3] + span, 0, dec_w - 1
+        ),
+        clamp(
+            sy[0] - span, 0, dec_h - 1
+        ),
+        clamp(
+            sy[3] + span, 0, dec_h - 1)
+    );
+    if (cause > search_fail[0]) search_fail[0] = cause;
+
+    // fine round 1, full pixels around the coarse centre
+    centre_x  = clamp(4 * coarse_x, -range, range);
+    centre_y  = clamp(4 * coarse_y, -range, range);
+    best_cost = '1;
+    best_x    = 0;
+    best_y    = 0;
+    for (int dy = -2; dy <= 2; dy++) begin
+      for (int dx = -2; dx <= 2; dx++) begin
+        if (abs_of(centre_x + dx) > range || abs_of(centre_y + dy) > range) continue;
+        vx   = 4 * (centre_x + dx);
+        vy   = 4 * (centre_y + dy);
+        cost = match(0, f, g, bx, by, vx, vy);
+        if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
+          best_cost = cost;
+          best_x    = vx;
+          best_y    = vy;
+        end
+      end
+    end
+
+    // fine rounds 2 and 3, half then quarter pixels
+    for (int step = 2; step >= 1; step--) begin
+      round_x = best_x;
+      round_y = best_y;
+      for (int j = -1; j <= 1; j++) begin
+        for (int i = -1; i <= 1; i++) begin
+          vx = round_x + step * i;
+          vy = round_y + step * j;
+          if (abs_of(vx) > limit || abs_of(vy) > limit) continue;
+          cost = match(0, f, g, bx, by, vx, vy);
+          if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
+            best_cost = cost;
+            best_x    = vx;
+            best_y    = vy;
+          end
+        end
+      end
+    end
+    vec_x[0] = best_x;
+    vec_y[0] = best_y;
+    sad[0]   = int'(best_cost);
+
+    if (f.num_refs < 2) return;
+
+    // field entry of frame t-1 under the displaced block centre
+    ex = clamp(bx * block + block / 2 + (vec_x[0] >>> 2), 0, int'(g.width) - 1) / block;
+    ey = clamp(by * block + block / 2 + (vec_y[0] >>> 2), 0, int'(g.height) - 1) / block;
+    entry = ey * int'(g.blocks_x) + ex;
+    cause = field_failure(ref1, g, ex, ey);
+    if (cause > search_fail[0]) search_fail[0] = cause;
+
+    // composed predictors for references 2 to 4, refined by one quarter pixel
+    for (int k = 2; k <= int'(f.num_refs); k++) begin
+      if (ref1.field_valid[entry][k-2]) begin
+        centre_x = vec_x[0] + int'($signed(ref1.field_vx[entry][k-2]));
+        centre_y = vec_y[0] + int'($signed(ref1.field_vy[entry][k-2]));
+      end else begin
+        centre_x = k * vec_x[0];
+        centre_y = k * vec_y[0];
+      end
+      centre_x  = clamp(centre_x, -limit, limit);
+      centre_y  = clamp(centre_y, -limit, limit);
+      best_cost = '1;
+      best_x    = 0;
+      best_y    = 0;
+      for (int j = -1; j <= 1; j++) begin
+        for (int i = -1; i <= 1; i++) begin
+          vx = centre_x + i;
+          vy = centre_y + j;
+          if (abs_of(vx) > limit || abs_of(vy) > limit) continue;
+          cost = match(k - 1, f, g, bx, by, vx, vy);
+          if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
+            best_cost = cost;
+            best_x    = vx;
+            best_y    = vy;
+          end
+        end
+      end
+      vec_x[k-1] = best_x;
+      vec_y[k-1] = best_y;
+      sad[k-1]   = int'(best_cost);
+    end
+  endfunction

@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+# =============================================================================
+# make_phantoms.py : writes the small test phantoms of dv/tests/cases
+# =============================================================================
+"""Write the phantom sequences used by the model checks.
+
+Speckle is fully developed Rayleigh speckle: a complex Gaussian field whose
+magnitude is scaled by the region's echo level, then log-compressed over a
+48 dB dynamic range into the full sample depth. Each frame draws new speckle
+unless a case says otherwise. Every file is reproducible from its seed.
+
+File format: two comment lines (the generator note, then width, height,
+frames and depth), then one hex sample per line in raster order, frame after
+frame.
+"""
+
+import argparse
+import pathlib
+
+import numpy as np
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+DYNAMIC_RANGE_DB = 48.0
+SEED = 20240611
+DEFAULT_OUT = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+
+
+# =============================================================================
+# Building blocks
+# =============================================================================
+
+def log_compress(amplitude, depth):
+    """Map an echo amplitude (1.0 = full scale) to samples of the given depth."""
+    full = (1 << depth) - 1
+    level_db = 20.0 * np.log10(np.maximum(amplitude, 1e-12))
+    scaled = (level_db + DYNAMIC_RANGE_DB) / DYNAMIC_RANGE_DB
+    return np.clip(np.rint(scaled * full), 0, full).astype(np.int64)
+
+
+def rayleigh_speckle(rng, shape):
+    """Unit-mean-power Rayleigh amplitude."""
+    field = rng.normal(size=shape) + 1j * rng.normal(size=shape)
+    return np.abs(field) / np.sqrt(2.0)
+
+
+def region_levels(width, height, x_offset=0, y_offset=0):
+    """Echo levels of three uniform regions: background, a bright disc, a dark box."""
+    y, x = np.mgrid[0:height, 0:width]
+    x = x - x_offset
+    y = y - y_offset
+    level = np.full((height, width), 0.25)
+    disc = (x - width * 0.35) ** 2 + (y - height * 0.45) ** 2 < (min(width, height) * 0.2) ** 2
+    level[disc] = 0.6
+    box = (x > width * 0.6) & (x < width * 0.9) & (y > height * 0.55) & (y < height * 0.85)
+    level[box] = 0.08
+    return level
+
+
+def texture(width, height, shift_x, shift_y, rng_state):
+    """Smooth texture sampled at a continuous shift, so sub-pixel motion is exact."""
+    y, x = np.mgrid[0:height, 0:width].astype(np.float64)
+    x = x - shift_x
+    y = y - shift_y
+    value = np.zeros((height, width))
+    for freq_x, freq_y, phase, weight in rng_state:
+        value += weight * np.cos(2.0 * np.pi * (freq_x * x + freq_y * y) + phase)
+    return value
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+
+def case_speckle_static(rng):
+    width, height, frames, depth = 64, 64, 8, 8
+    level = region_levels(width, height)
+    seq = [log_compress(level * rayleigh_speckle(rng, level.shape), depth) for _ in range(frames)]
+    return width, height, depth, seq
+
+
+def case_speckle_motion(rng):
+    """Regions moving one pixel right and half that down per two frames."""
+    width, height, frames, depth = 80, 64, 6, 10
+    seq = []
+    for frame in range(frames):
+        level = region_levels(width, height, x_offset=frame, y_offset=frame // 2)
+        seq.append(log_compress(level * rayleigh_speckle(rng, level.shape), depth))
+    return width, height, depth, seq
+
+
+def case_texture_subpixel(rng):
+    """Texture moving by 0.25 pixel right and 0.5 pixel up per frame, light speckle."""
+    width, height, frames, depth = 96, 80, 5, 12
+    # evenly spread directions, so that no direction of motion is ambiguous
+    waves = []
+    for index in range(6):
+        angle = np.pi * (index + rng.uniform(0.0, 0.5)) / 6
+        radius = rng.uniform(0.03, 0.12)
+        waves.append((radius * np.cos(angle), radius * np.sin(angle), rng.uniform(0, 2 * np.pi),
+                      rng.uniform(0.5, 1.0)))
+    full = (1 << depth) - 1
+    scale = sum(weight for _, _, _, weight in waves)
+    seq = []
+    for frame in range(frames):
+        # a fixed scale, so that every frame has the same gain
+        value = texture(width, height, 0.25 * frame, -0.5 * frame, waves)
+        value = (value + scale) / (2.0 * scale)
+        noise = rng.normal(scale=0.01, size=value.shape)
+        seq.append(np.clip(np.rint((0.1 + 0.8 * value + noise) * full), 0, full).astype(np.int64))
+    return width, height, depth, seq
+
+
+def case_scene_cut(rng):
+    """Three frames of one scene, then four of a scene about 26 dB darker."""
+    width, height, frames, depth = 64, 64, 7, 8
+    first = region_levels(width, height)
+    second = np.flipud(region_levels(width, height, x_offset=-12)) * 0.05
+    seq = []
+    for frame in range(frames):
+        level = first if frame < 3 else second
+        seq.append(log_compress(level * rayleigh_speckle(rng, level.shape), depth))
+    return width, height, depth, seq
+
+
+def case_all_equal(rng):
+    """Every sample at full scale of a 16-bit depth, then every sample zero."""
+    del rng
+    width, height, depth = 64, 64, 16
+    seq = [np.full((height, width), 0xFFFF, dtype=np.int64) for _ in range(3)]
+    seq += [np.zeros((height, width), dtype=np.int64) for _ in range(2)]
+    return width, height, depth, seq
+
+
+def case_borders(rng):
+    """Partial blocks and strips, with distinct content on every edge and corner."""
+    width, height, frames, depth = 100, 72, 4, 16
+    full = (1 << depth) - 1
+    seq = []
+    for frame in range(frames):
+        image = rng.integers(0x2000, 0x6000, size=(height, width))
+        image[:, 96:] += 0x1000
+        image[0, :] = 0xF000 + frame
+        image[-1, :] = 0xE000 + frame
+        image[:, 0] = 0xD000 + frame
+        image[:, -1] = 0xC000 + frame
+        image[0, 0] = full
+        image[0, -1] = 0
+        image[-1, 0] = 1
+        image[-1, -1] = full - 1
+        seq.append(image.astype(np.int64))
+    return width, height, depth, seq
+
+
+CASES = {
+    "speckle_static": case_speckle_static,
+    "speckle_motion": case_speckle_motion,
+    "texture_subpixel": case_texture_subpixel,
+    "scene_cut": case_scene_cut,
+    "all_equal": case_all_equal,
+    "borders": case_borders,
+}
+
+
+# =============================================================================
+# Output
+# =============================================================================
+
+def write_case(path, width, height, depth, seq):
+    digits = 4 if depth > 12 else 3
+    with open(path, "w", encoding="ascii") as out:
+        out.write("// generated by dv/scripts/make_phantoms.py, do not edit\n")
+        out.write(f"// width {width} height {height} frames {len(seq)} depth {depth}\n")
+        for image in seq:
+            assert image.shape == (height, width)
+            assert image.min() >= 0 and image.max() < (1 << depth)
+            out.write("\n".join(f"{int(v):0{digits}x}" for v in image.ravel()))
+            out.write("\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", type=pathlib.Path, default=DEFAULT_OUT)
+    args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
+    for index, (name, build) in enumerate(CASES.items()):
+        rng = np.random.default_rng(SEED + index)
+        width, height, depth, seq = build(rng)
+        path = args.out / f"{name}.hex"
+        write_case(path, width, height, depth, seq)
+        print(f"{path.name}: {width}x{height}, {len(seq)} frames, {depth} bits")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,868 @@
+// =============================================================================
+// tb_tests.svh : top-level tests
+// =============================================================================
+
+vtnr_tb_cfg cfg;
+vtnr_scene scene;
+
+function automatic vtnr_scene new_scene(vtnr_tb_cfg set, scene_e kind);
+  vtnr_scene created = new(set.width, set.height, set.depth_bits(), kind);
+  return created;
+endfunction
+
+function automatic int unsigned frame_budget(vtnr_tb_cfg set, int unsigned pixels, int unsigned low,
+                                             int unsigned high);
+  int unsigned count = pixels / (set.width * set.height);
+  if (frames_override != 0) return frames_override;
+  if (count < low) count = low;
+  if (count > high) count = high;
+  return count;
+endfunction
+
+// small set for directed tests
+function automatic vtnr_tb_cfg small_set(int unsigned area = 0);
+  vtnr_tb_cfg set = new();
+  set.area = area;
+  if (!set.randomize() with {
+        size_kind == SIZE_SMALL;
+        width <= 128;
+        height <= 96;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  return set;
+endfunction
+
+// ===========================================================================
+// Smoke
+// ===========================================================================
+
+task automatic test_smoke();
+  reset_block(10);
+  apb.check(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
+  apb.check(REG_VERSION, VERSION_VALUE, 32'hFFFF_FFFF, "VERSION");
+
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == SIZE_SQUARE64;
+        depth_code == 0;
+        block16 == 1;
+        hist_depth == 5;
+        excl_mult == 48;
+        cut_fraction == 128;
+        penalty == 0;
+        weight == 256;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  commit_set(cfg);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << EV_FRAME_DONE);
+
+  // one frame alone
+  send_frames(scene, 1);
+  wait_quiet();
+  apb.check(REG_STATUS, 32'h1 << EV_FRAME_DONE, 32'h1 << EV_FRAME_DONE, "FRAME_DONE");
+  check_irq("after the first frame");
+  apb.write(REG_STATUS, 32'h7F);
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b0) vtnr_tb_log::error("interrupt still high after STATUS was cleared");
+  apb.write(REG_IRQ_ENABLE, 32'h7F);
+
+  // a few more with gaps on both streams
+  source.gap_percent = 20;
+  sink.ready_percent = 80;
+  send_frames(scene, 4);
+endtask
+
+// ===========================================================================
+// Random register sets
+// ===========================================================================
+
+task automatic test_random();
+  int unsigned frames;
+  int unsigned area = 0;
+  int unsigned last_action = 0;
+
+  reset_block($urandom_range(2, 20));
+  cfg   = random_set(area);
+  scene = new_scene(cfg, scene_e'($urandom_range(0, 3)));
+  random_memory();
+  source.gap_percent = $urandom_range(0, 40);
+  sink.ready_percent = $urandom_range(50, 100);
+  apb.write(REG_IRQ_ENABLE, 32'($urandom_range(0, 127)));
+  commit_set(cfg);
+  frames = frame_budget(cfg, 300000, 2, 8);
+  vtnr_tb_log::info($sformatf(
+                    "%0d frames, source gaps %0d%%, sink ready %0d%%",
+                    frames,
+                    source.gap_percent,
+                    sink.ready_percent
+                    ));
+
+  for (int unsigned f = 0; f < frames; f++) begin
+    int unsigned beats = send_frame(scene);
+    if (f == 0 || f + 1 == frames || $urandom_range(0, 2) != 0) continue;
+
+    // one action in the middle of this frame
+    wait_queued_below(beats / 2);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: begin
+        area++;
+        cfg = random_set(area);
+        if (cfg.width * cfg.height > 65536) begin
+          cfg.size_kind = vtnr_tb_cfg::SIZE_SMALL;
+          cfg.width     = $urandom_range(64, 200);
+          cfg.height    = $urandom_range(64, 128);
+          cfg.place_slots();
+        end
+        scene = new_scene(cfg, scene_e'($urandom_range(0, 3)));
+        commit_set(cfg);
+      end
+      1: begin
+        apb.write(REG_CTRL, CTRL_ENABLE | CTRL_FLUSH);
+        vtnr_tb_log::info("flush requested");
+      end
+      2: begin
+        // same size and bases, new filter settings
+        cfg.weight    = $urandom_range(0, 256);
+        cfg.excl_mult = $urandom_range(0, 255);
+        commit_set(cfg);
+      end
+      default: begin
+        logic [31:0] data;
+        apb.read(REG_STATUS, data);
+        apb.read(REG_STATE, data);
+        apb.read(REG_READ_ERR, data);
+        apb.read(REG_STATS + 12'($urandom_range(0, 255) * 4), data);
+      end
+    endcase
+  end
+endtask
+
+// ===========================================================================
+// Back to back with a slow write channel
+// ===========================================================================
+
+task automatic test_slow_write();
+  reset_block(10);
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == SIZE_SMALL;
+        width <= 128;
+        height <= 96;
+        hist_depth == 5;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  scene = new_scene(cfg, SCENE_SPECKLE);
+  u_mem.set_read_latency(60);
+  u_mem.set_ready_percent(100, 15, 15);
+  commit_set(cfg);
+  send_frames(scene, frames_override != 0 ? frames_override : 10);
+endtask
+
+// ===========================================================================
+// Malformed frames
+// ===========================================================================
+
+task automatic test_malformed(shape_e shape);
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  random_memory();
+  source.gap_percent = 10;
+  sink.ready_percent = 90;
+  commit_set(cfg);
+
+  if (shape == SHAPE_MID_START) begin
+    void'(send_frame(scene, SHAPE_MID_START));
+    send_frames(scene, 3);
+  end else begin
+    status_must_set[EV_LENGTH_ERR] = 1'b1;
+    void'(send_frame(scene));
+    void'(send_frame(scene, shape));
+    void'(send_frame(scene));
+    void'(send_frame(scene));
+    void'(send_frame(scene, shape));
+    void'(send_frame(scene));
+    void'(send_frame(scene));
+  end
+endtask
+
+// ===========================================================================
+// Sizes
+// ===========================================================================
+
+// B16 sizes off the 16 grid, then B8 sizes off the 8 grid
+task automatic test_odd_sizes();
+  vtnr_tb_cfg second = new();
+
+  reset_block(10);
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == SIZE_SMALL;
+        block16 == 1;
+        width % 16 != 0;
+        height % 16 != 0;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  second.area = 1;
+  if (!second.randomize() with {
+        size_kind == SIZE_SMALL;
+        block16 == 0;
+        width % 8 != 0;
+        height % 8 != 0;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  random_memory();
+  scene = new_scene(cfg, SCENE_RANDOM);
+  commit_set(cfg);
+  send_frames(scene, 3);
+  wait_queued_below(cfg.width * cfg.height / 2);
+  commit_set(second);
+  scene = new_scene(second, SCENE_SMOOTH);
+  send_frames(scene, 4);
+endtask
+
+task automatic test_width_8mod16();
+  vtnr_tb_cfg second = new();
+
+  reset_block(10);
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == SIZE_SMALL;
+        block16 == 0;
+        width % 16 == 8;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  second.area = 1;
+  if (!second.randomize() with {
+        size_kind == SIZE_SMALL;
+        block16 == 0;
+        width % 16 == 8;
+        height % 8 != 0;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  random_memory();
+  scene = new_scene(cfg, SCENE_SPECKLE);
+  commit_set(cfg);
+  send_frames(scene, 4);
+  wait_queued_below(cfg.width * cfg.height / 2);
+  commit_set(second);
+  scene = new_scene(second, SCENE_RANDOM);
+  send_frames(scene, 4);
+endtask
+
+// Thin frames at the size limits. The frame count is kept low so that the
+// run stays short.
+task automatic test_thin(bit wide);
+  reset_block(10);
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == (wide ? SIZE_WIDE : SIZE_TALL);
+        (wide) -> width == 4096 && height == 64;
+        (!wide) -> width == 64 && height == 4096;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  random_memory();
+  commit_set(cfg);
+  send_frames(scene, frames_override != 0 ? frames_override : 2);
+endtask
+
+// ===========================================================================
+// All candidates equal
+// ===========================================================================
+
+task automatic test_equal_candidates();
+  reset_block(10);
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == SIZE_SMALL;
+        width <= 160;
+        height <= 96;
+        hist_depth == 5;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  scene = new_scene(cfg, SCENE_STATIC);
+  scoreboard.check_identity = 1'b1;
+  scoreboard.identity_pix = new[cfg.width * cfg.height];
+  foreach (scoreboard.identity_pix[i]) scoreboard.identity_pix[i] = scene.masked(scene.base[i]);
+  random_memory();
+  commit_set(cfg);
+  send_frames(scene, 7);
+endtask
+
+// ===========================================================================
+// Back pressure
+// ===========================================================================
+
+task automatic test_sink_hold();
+  int unsigned beats;
+
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  perf.configure(cfg.width, cfg.height, cfg.block(), 0);
+  perf_inflight_only = 1'b1;
+  perf_label = "output held low";
+  commit_set(cfg);
+  for (int f = 0; f < 6; f++) begin
+    beats = send_frame(scene);
+    if (f == 1 || f == 3) begin
+      wait_queued_below(beats / 2);
+      sink.hold = 1'b1;
+      repeat (f == 1 ? 20000 : 40000) @(posedge clk);
+      sink.hold = 1'b0;
+    end
+  end
+endtask
+
+task automatic test_stall70();
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_RANDOM);
+  random_memory();
+  source.gap_percent = 30;
+  sink.ready_percent = 70;
+  perf.configure(cfg.width, cfg.height, cfg.block(), 0);
+  perf_inflight_only = 1'b1;
+  perf_label = "70% video stalls";
+  commit_set(cfg);
+  send_frames(scene, 6);
+endtask
+
+// AWREADY or WREADY held low for three block rows in the middle of frame 2
+task automatic test_write_hold(bit hold_data);
+  int unsigned beats;
+
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  commit_set(cfg);
+  for (int f = 0; f < 6; f++) begin
+    beats = send_frame(scene);
+    if (f == 2) begin
+      wait_queued_below(beats / 2);
+      if (hold_data) u_mem.set_ready_percent(100, 100, 0);
+      else u_mem.set_ready_percent(100, 0, 100);
+      repeat (3 * cfg.block() * cfg.width + 2000) @(posedge clk);
+      u_mem.set_ready_percent(100, 100, 100);
+    end
+  end
+endtask
+
+// ===========================================================================
+// Memory errors
+// ===========================================================================
+
+function automatic vtnr_tb_cfg error_set();
+  vtnr_tb_cfg set = new();
+  if (!set.randomize() with {
+        size_kind == SIZE_SMALL;
+        width == 96;
+        height == 96;
+        block16 == 1;
+        hist_depth == 5;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  return set;
+endfunction
+
+// lines 32 to 47 of strip 1 of the frame stored in `slot`
+function automatic void strip_range(vtnr_tb_cfg set, int slot, int unsigned strip,
+                                    int unsigned line, output longint unsigned low,
+                                    output longint unsigned high);
+  vtnr_tb_geom geom = new(set.width, set.height, set.block16);
+  low  = set.slot_base[slot] + (longint'(strip) * geom.height_pad + line) * 32;
+  high = low + 16 * 32;
+endfunction
+
+task automatic test_read_error();
+  longint unsigned       low;
+  longint unsigned       high;
+  logic            [1:0] resp = (seed % 2 == 1) ? 2'b11 : 2'b10;
+
+  reset_block(10);
+  cfg   = error_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  commit_set(cfg);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << EV_READ_ERR);
+  send_frames(scene, 2);
+  wait_quiet();
+
+  // frame 2 reads a failing burst of frame 1 as its reference index 0
+  strip_range(cfg, 1, 1, 32, low, high);
+  u_mem.add_error_range(1'b0, low, high, resp);
+  model.add_read_error(low, high, int'(resp));
+  vtnr_tb_log::info($sformatf("reads of [0x%010h, 0x%010h) answer %0d", low, high, resp));
+  send_frames(scene, 1);
+  wait_quiet();
+  apb.check(REG_STATUS, 32'h1 << EV_READ_ERR, 32'h1 << EV_READ_ERR, "READ_ERR bit");
+  apb.check(REG_READ_ERR, {9'b0, 3'd1, resp, 2'd0, 16'd2}, 32'h007F_FFFF, "record of frame 2");
+  check_irq("after the read error");
+  status_must_set[EV_READ_ERR] = 1'b1;
+
+  // frame 4 reads it last, as reference index 2
+  send_frames(scene, 2);
+  wait_quiet();
+  apb.check(REG_READ_ERR, {9'b0, 3'd1, resp, 2'd2, 16'd4}, 32'h007F_FFFF, "record of frame 4");
+endtask
+
+task automatic test_write_error();
+  longint unsigned       low;
+  longint unsigned       high;
+  logic            [1:0] resp = (seed % 2 == 1) ? 2'b10 : 2'b11;
+
+  reset_block(10);
+  cfg   = error_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  commit_set(cfg);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << EV_WRITE_ERR);
+  send_frames(scene, 2);
+  wait_quiet();
+
+  strip_range(cfg, 2, 0, 48, low, high);
+  u_mem.add_error_range(1'b1, low, high, resp);
+  model.add_write_error(low, high, int'(resp));
+  vtnr_tb_log::info($sformatf("writes to [0x%010h, 0x%010h) answer %0d", low, high, resp));
+  send_frames(scene, 4);
+  wait_quiet();
+  apb.check(REG_STATUS, 32'h1 << EV_WRITE_ERR, 32'h1 << EV_WRITE_ERR, "WRITE_ERR bit");
+  apb.check(REG_WRITE_ERR, {9'b0, 3'd2, resp, 2'd0, 16'd2}, 32'h007C_FFFF, "record of frame 2");
+  check_irq("after the write error");
+  status_must_set[EV_WRITE_ERR] = 1'b1;
+endtask
+
+// ===========================================================================
+// Size change and flush with reads in flight
+// ===========================================================================
+
+task automatic test_size_change();
+  vtnr_tb_cfg second;
+
+  reset_block(10);
+  cfg = small_set();
+  second = small_set(1);
+  if (second.width == cfg.width && second.height == cfg.height) begin
+    second.width = (cfg.width == 64) ? 80 : cfg.width - 8;
+    second.place_slots();
+  end
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  u_mem.set_read_latency(200);
+  u_mem.set_reorder(1'b1);
+  commit_set(cfg);
+  send_frames(scene, 3);
+  wait_queued_below(cfg.width * cfg.height / 2);
+  if (u_mem.reads_outstanding() == 0)
+    vtnr_tb_log::info("no read was outstanding when the new size was committed");
+  commit_set(second);
+  scene = new_scene(second, SCENE_SMOOTH);
+  send_frames(scene, 3);
+endtask
+
+task automatic test_flush();
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SPECKLE);
+  u_mem.set_read_latency(200);
+  u_mem.set_reorder(1'b1);
+  commit_set(cfg);
+  send_frames(scene, 3);
+  wait_queued_below(cfg.width * cfg.height / 2);
+  if (u_mem.reads_outstanding() == 0)
+    vtnr_tb_log::info("no read was outstanding when the flush was written");
+  apb.write(REG_CTRL, CTRL_ENABLE | CTRL_FLUSH);
+  apb.check(REG_STATE, 32'h4, 32'h4, "FLUSH pending");
+  apb.check(REG_CTRL, 32'h5, 32'h7, "CTRL with FLUSH pending");
+  send_frames(scene, 3);
+endtask
+
+// ===========================================================================
+// Refused commits
+// ===========================================================================
+
+task automatic test_commit_overlap();
+  vtnr_tb_cfg  bad;
+  vtnr_tb_cfg  second;
+  int unsigned beats;
+
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+
+  // first commit refused, the offered frame must wait
+  bad   = cfg.copy();
+  bad.make_overlap(2, 3);
+  commit_set(bad);
+  void'(send_frame(scene));
+  repeat (3000) @(posedge clk);
+  if (monitor.beats_accepted != 0)
+    vtnr_tb_log::error($sformatf(
+                       "%0d beats accepted after a refused first commit", monitor.beats_accepted));
+  apb.check(REG_STATUS, 32'h1 << EV_CONFIG_ERR, 32'h1 << EV_CONFIG_ERR, "CONFIG_ERR bit");
+  apb.check(REG_STATE, 32'h0, 32'h7, "STATE after the refused commit");
+  apb.write(REG_STATUS, 32'h7F);
+
+  // a good commit releases the waiting frame
+  commit_set(cfg);
+  send_frames(scene, 2);
+
+  // a second refused commit in mid-run keeps the old set
+  second = small_set(1);
+  second.width = (cfg.width == 64) ? 72 : cfg.width - 8;
+  second.place_slots();
+  second.make_overlap(4, 0);
+  beats = send_frame(scene);
+  wait_queued_below(beats / 2);
+  begin
+    int unsigned begun = monitor.frames_begun;
+    commit_set(second);
+    send_frames(scene, 2);
+    while (monitor.frames_begun == begun) @(posedge clk);
+    if (!model.last_commit_refused()) vtnr_tb_log::error("the model took the overlapping commit");
+  end
+  status_extra[EV_CONFIG_ERR]    = 1'b1;
+  status_must_set[EV_CONFIG_ERR] = 1'b1;
+endtask
+
+// ===========================================================================
+// First cycles after reset
+// ===========================================================================
+
+// The source presents a start of frame throughout the reset and in the first
+// cycle after it. The block must hold it until enabled and committed.
+task automatic test_sof_first_cycle();
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  reset_block(2);
+  rst_n <= 1'b0;
+  void'(send_frame(scene));
+  reset_block(10, 1'b1);
+  repeat (500) @(posedge clk);
+  if (monitor.beats_accepted != 0)
+    vtnr_tb_log::error($sformatf("%0d beats accepted before any commit", monitor.beats_accepted));
+  commit_set(cfg);
+  send_frames(scene, 3);
+endtask
+
+task automatic test_apb_first_cycle();
+  logic [31:0] data;
+  logic        slverr;
+
+  // read in the first cycle after reset
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (5) @(posedge clk);
+  rst_n <= 1'b1;
+  apb.transfer(1'b0, REG_ID, '0, '0, data, slverr, 1'b0);
+  if (data !== ID_VALUE)
+    vtnr_tb_log::error($sformatf("ID read in the first cycle after reset gave 0x%08h", data));
+
+  // write in the first cycle after reset
+  cfg = small_set();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (5) @(posedge clk);
+  model.reset();
+  monitor.reset();
+  rst_n <= 1'b1;
+  apb.transfer(1'b1, REG_SIZE, cfg.size_word(), 4'hF, data, slverr, 1'b0);
+  apb.check(REG_SIZE, cfg.size_word(), 32'hFFFF_FFFF, "SIZE written in the first cycle");
+
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  commit_set(cfg);
+  send_frames(scene, 3);
+endtask
+
+// ===========================================================================
+// Reset in mid-traffic
+// ===========================================================================
+
+task automatic test_reset_midtraffic();
+  int unsigned beats;
+
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  random_memory();
+  source.gap_percent = 10;
+  commit_set(cfg);
+  send_frames(scene, 2);
+  beats = send_frame(scene);
+  void'(send_frame(scene));
+  wait_queued_below(beats / 2 + cfg.width * cfg.height);
+  vtnr_tb_log::info($sformatf(
+                    "reset with %0d reads and %0d writes outstanding",
+                    u_mem.reads_outstanding(),
+                    u_mem.writes_outstanding()
+                    ));
+  reset_block($urandom_range(1, 20));
+
+  // recovery with a new set
+  cfg   = small_set(1);
+  scene = new_scene(cfg, SCENE_RANDOM);
+  random_memory();
+  commit_set(cfg);
+  send_frames(scene, 4);
+endtask
+
+// ===========================================================================
+// Enable
+// ===========================================================================
+
+task automatic test_enable_midframe();
+  int unsigned beats;
+
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+
+  // committed but not enabled while the source is in mid-frame
+  commit_set(cfg, 1'b0);
+  void'(send_frame(scene, SHAPE_MID_START));
+  send_frames(scene, 2);
+  repeat (500) @(posedge clk);
+  if (monitor.beats_accepted != 0)
+    vtnr_tb_log::error($sformatf("%0d beats accepted while ENABLE was low", monitor.beats_accepted
+                       ));
+  apb.write(REG_CTRL, CTRL_ENABLE);
+
+  // disabled in mid-frame: this frame completes, the next one waits
+  beats = send_frame(scene);
+  void'(send_frame(scene));
+  wait_queued_below(beats / 2 + cfg.width * cfg.height);
+  apb.write(REG_CTRL, 32'h0);
+  while (source.queued() > cfg.width * cfg.height) @(posedge clk);
+  begin
+    int unsigned begun = monitor.frames_begun;
+    repeat (3000) @(posedge clk);
+    if (monitor.frames_begun != begun) vtnr_tb_log::error("a frame started while ENABLE was low");
+  end
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  send_frames(scene, 1);
+endtask
+
+// ===========================================================================
+// Registers and interrupt
+// ===========================================================================
+
+task automatic test_registers();
+  logic [11:0] rw_regs [$] = '{REG_SIZE, REG_FORMAT, REG_FILTER, REG_BLEND, REG_IRQ_ENABLE};
+  logic [31:0] rw_masks[$] = '{32'h1FFF_1FFF, 32'h0007_1F13, 32'h00FF_FFFF, 32'h0000_01FF, 32'h7F};
+  logic [31:0] resets  [$] = '{32'h0040_0040, 32'h0005_1010, 32'h0000_8030, 32'h0000_0100, 32'h0};
+  logic [31:0] data;
+
+  expect_frames = 1'b0;
+  expect_active = 1'b0;
+  reset_block(10);
+
+  // identity and reset values
+  apb.check(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID");
+  apb.check(REG_VERSION, VERSION_VALUE, 32'hFFFF_FFFF, "VERSION");
+  apb.check(REG_ID | 12'h3, ID_VALUE, 32'hFFFF_FFFF, "ID with address bits 1:0 set");
+  foreach (rw_regs[i]) apb.check(rw_regs[i], resets[i], 32'hFFFF_FFFF, "reset value");
+  apb.check(REG_CTRL, 32'h0, 32'hFFFF_FFFF, "CTRL reset value");
+  apb.check(REG_STATUS, 32'h0, 32'hFFFF_FFFF, "STATUS reset value");
+  apb.check(REG_STATE, 32'h0, 32'hFFFF_FFFF, "STATE reset value");
+  apb.check(REG_READ_ERR, 32'h0, 32'hFFFF_FFFF, "READ_ERR reset value");
+  apb.check(REG_WRITE_ERR, 32'h0, 32'hFFFF_FFFF, "WRITE_ERR reset value");
+  for (int i = 0; i < 2 * NUM_SLOTS; i++)
+    apb.check(REG_SLOT_BASE + 12'(4 * i), 32'h0, 32'hFFFF_FFFF, "slot base reset value");
+
+  // read-write fields
+  foreach (rw_regs[i]) begin
+    apb.write(rw_regs[i], 32'hFFFF_FFFF);
+    apb.check(rw_regs[i], rw_masks[i], 32'hFFFF_FFFF, "all ones written");
+    data = $urandom;
+    apb.write(rw_regs[i], data);
+    apb.check(rw_regs[i], data & rw_masks[i], 32'hFFFF_FFFF, "random value written");
+  end
+  for (int i = 0; i < NUM_SLOTS; i++) begin
+    apb.write(REG_SLOT_BASE + 12'(8 * i), 32'hFFFF_FFFF);
+    apb.write(REG_SLOT_BASE + 12'(8 * i + 4), 32'hFFFF_FFFF);
+    apb.check(REG_SLOT_BASE + 12'(8 * i), 32'hFFFF_F000, 32'hFFFF_FFFF, "SLOT_LO all ones");
+    apb.check(REG_SLOT_BASE + 12'(8 * i + 4), 32'h0000_00FF, 32'hFFFF_FFFF, "SLOT_HI all ones");
+  end
+
+  // byte strobes
+  apb.write(REG_SIZE, 32'h0000_0000);
+  apb.write(REG_SIZE, 32'h1234_5678, 4'b0001);
+  apb.check(REG_SIZE, 32'h0000_0078, 32'hFFFF_FFFF, "SIZE byte 0 written");
+  apb.write(REG_SIZE, 32'h1234_5678, 4'b0100);
+  apb.check(REG_SIZE, 32'h0034_0078, 32'hFFFF_FFFF, "SIZE byte 2 written");
+  apb.write(REG_SIZE, 32'hFFFF_FFFF, 4'b1010);
+  apb.check(REG_SIZE, 32'h1F34_1F78, 32'hFFFF_FFFF, "SIZE bytes 1 and 3 written");
+  apb.write(REG_FILTER, 32'h0012_3456);
+  apb.write(REG_FILTER, 32'hFFFF_FFFF, 4'b0000);
+  apb.check(REG_FILTER, 32'h0012_3456, 32'hFFFF_FFFF, "FILTER after a write with no strobe");
+
+  // read-only registers and unmapped addresses
+  apb.write(REG_ID, 32'h0);
+  apb.write(REG_VERSION, 32'h0);
+  apb.write(REG_STATE, 32'hFFFF_FFFF);
+  apb.write(REG_READ_ERR, 32'hFFFF_FFFF);
+  apb.write(REG_WRITE_ERR, 32'hFFFF_FFFF);
+  apb.write(REG_STATS, 32'hFFFF_FFFF);
+  apb.write(REG_STATS + 12'h3FC, 32'hFFFF_FFFF);
+  apb.check(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID after a write");
+  apb.check(REG_STATE, 32'h0, 32'hFFFF_FFFF, "STATE after a write");
+  apb.read(12'h030, data);
+  apb.read(12'h03C, data);
+  apb.read(12'h070, data);
+  apb.read(12'h3FC, data);
+  apb.write(12'h030, 32'hFFFF_FFFF);
+  apb.write(12'h3FC, 32'hFFFF_FFFF);
+
+  // statistics window reads zero in this build
+  for (int i = 0; i < 256; i++) apb.check(REG_STATS + 12'(4 * i), 32'h0, 32'hFFFF_FFFF, "STATS");
+
+  // requests without a start of frame stay pending
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  apb.check(REG_CTRL, 32'h1, 32'hFFFF_FFFF, "ENABLE");
+  apb.write(REG_CTRL, CTRL_COMMIT | CTRL_FLUSH);
+  apb.check(REG_CTRL, 32'h6, 32'hFFFF_FFFF, "COMMIT and FLUSH pending, ENABLE cleared");
+  apb.check(REG_STATE, 32'h6, 32'hFFFF_FFFF, "STATE with COMMIT and FLUSH pending");
+  apb.write(REG_CTRL, 32'h0);
+  apb.check(REG_CTRL, 32'h6, 32'hFFFF_FFFF, "writing 0 leaves requests pending");
+
+  // nothing to clear, nothing to signal
+  apb.write(REG_IRQ_ENABLE, 32'h7F);
+  apb.write(REG_STATUS, 32'h7F);
+  apb.check(REG_STATUS, 32'h0, 32'hFFFF_FFFF, "STATUS");
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b0) vtnr_tb_log::error("interrupt high with STATUS zero");
+
+  // a reset clears the requests
+  reset_block(5);
+  apb.check(REG_CTRL, 32'h0, 32'hFFFF_FFFF, "CTRL after reset");
+  apb.check(REG_IRQ_ENABLE, 32'h0, 32'hFFFF_FFFF, "IRQ_ENABLE after reset");
+endtask
+
+task automatic test_irq();
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  commit_set(cfg);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << EV_FRAME_DONE);
+  send_frames(scene, 1);
+  wait_quiet();
+
+  // enable, disable and clear, each seen one cycle after the write
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b1) vtnr_tb_log::error("interrupt low with FRAME_DONE set and enabled");
+  apb.write(REG_IRQ_ENABLE, 32'h0);
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b0) vtnr_tb_log::error("interrupt high after IRQ_ENABLE was cleared");
+  apb.write(REG_IRQ_ENABLE, 32'h1 << EV_FRAME_DONE);
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b1) vtnr_tb_log::error("interrupt low after IRQ_ENABLE was set again");
+  apb.write(REG_STATUS, 32'h1 << EV_LENGTH_ERR);
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b1) vtnr_tb_log::error("clearing another STATUS bit dropped the interrupt");
+  apb.write(REG_STATUS, 32'h1 << EV_FRAME_DONE);
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b0) vtnr_tb_log::error("interrupt high after FRAME_DONE was cleared");
+  scoreboard.clear_events();
+
+  // a malformed frame raises LENGTH_ERR
+  apb.write(REG_IRQ_ENABLE, 32'h1 << EV_LENGTH_ERR);
+  void'(send_frame(scene, SHAPE_SHORT_LINE));
+  void'(send_frame(scene));
+  wait_quiet();
+  apb.check(REG_STATUS, 32'h1 << EV_LENGTH_ERR, 32'h1 << EV_LENGTH_ERR, "LENGTH_ERR bit");
+  check_irq("after a malformed frame");
+  status_must_set[EV_LENGTH_ERR] = 1'b1;
+endtask
+
+// ===========================================================================
+// Throughput and latency
+// ===========================================================================
+
+// Frames of the given size back to back, with the memory conditions of the
+// throughput target. Periods are taken once the history list is full.
+task automatic test_throughput();
+  int unsigned width = 512;
+  int unsigned height = 512;
+  int unsigned block16 = 1;
+  int unsigned stall = 0;
+  int unsigned frames;
+
+  void'($value$plusargs("width=%d", width));
+  void'($value$plusargs("height=%d", height));
+  void'($value$plusargs("block16=%d", block16));
+  void'($value$plusargs("stall=%d", stall));
+  reset_block(10);
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == SIZE_SMALL;
+        depth_code == 1;
+        hist_depth == 5;
+        weight == 256;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  cfg.width   = width;
+  cfg.height  = height;
+  cfg.block16 = block16[0];
+  cfg.place_slots();
+  scene = new_scene(cfg, SCENE_SPECKLE);
+  u_mem.set_read_latency(200);
+  u_mem.set_ready_percent(70, 70, 70);
+  u_mem.set_resp_gap_percent(0, 0);
+  if (stall != 0) begin
+    source.gap_percent = 30;
+    sink.ready_percent = 70;
+  end
+  frames = frames_override != 0 ? frames_override : 6;
+  perf.configure(width, height, cfg.block(), 4);
+  perf_judge = (stall == 0);
+  perf_label = $sformatf("%0dx%0d block %0d", width, height, cfg.block());
+  if (stall != 0) perf_label = {perf_label, " with 70% video stalls"};
+  commit_set(cfg);
+  send_frames(scene, frames);
+endtask
+
+// ===========================================================================
+// Dispatch
+// ===========================================================================
+
+task automatic run_test(string name);
+  case (name)
+    "smoke":                         test_smoke();
+    "random":                        test_random();
+    "slow_write":                    test_slow_write();
+    "malformed_short":               test_malformed(SHAPE_SHORT_LINE);
+    "malformed_long":                test_malformed(SHAPE_LONG_LINE);
+    "malformed_no_tlast":            test_malformed(SHAPE_NO_TLAST);
+    "malformed_early_tuser":         test_malformed(SHAPE_EARLY_TUSER);
+    "malformed_early_tuser_midline": test_malformed(SHAPE_EARLY_TUSER_MIDLINE);
+    "malformed_extra_lines":         test_malformed(SHAPE_EXTRA_LINES);
+    "malformed_mid_start":           test_malformed(SHAPE_MID_START);
+    "odd_sizes":                     test_odd_sizes();
+    "width_8mod16":                  test_width_8mod16();
+    "thin_wide":                     test_thin(1'b1);
+    "thin_tall":                     test_thin(1'b0);
+    "equal_candidates":              test_equal_candidates();
+    "sink_hold":                     test_sink_hold();
+    "stall70":                       test_stall70();
+    "aw_hold":                       test_write_hold(1'b0);
+    "w_hold":                        test_write_hold(1'b1);
+    "read_error":                    test_read_error();
+    "write_error":                   test_write_error();
+    "size_change":                   test_size_change();
+    "flush":                         test_flush();
+    "commit_overlap":                test_commit_overlap();
+    "sof_first_cycle":               test_sof_first_cycle();
+    "apb_first_cycle":               test_apb_first_cycle();
+    "reset_midtraffic":              test_reset_midtraffic();
+    "enable_midframe":               test_enable_midframe();
+    "registers":                     test_registers();
+    "irq":                           test_irq();
+    "throughput":                    test_throughput();
+    default: begin
+      vtnr_tb_log::error($sformatf("unknown test %s", name));
+      $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
+      $fatal(1, "unknown test");
+    end
+  endcase
+endtask

@@ -1,0 +1,127 @@
+// =============================================================================
+// vtnr_perf_monitor.svh : frame period, line latency and pixels in flight
+// =============================================================================
+
+class vtnr_perf_monitor;
+
+  bit              enabled             = 1'b0;
+  int unsigned     skip_frames         = 0;  // frames before history is full
+  int unsigned     frame_pixels        = 0;
+  int unsigned     block               = 16;
+  int unsigned     width               = 64;
+  real             period_limit        = 1.25;
+  int unsigned     inflight_slack      = 32;
+
+  longint unsigned line_end_cycles[$];
+  longint unsigned sof_cycles     [$];
+  longint unsigned latency_max         = 0;
+  longint unsigned latency_lines       = 0;
+  longint unsigned in_pixels           = 0;
+  longint unsigned out_pixels          = 0;
+  longint unsigned inflight_max        = 0;
+
+  function void reset();
+    line_end_cycles.delete();
+    sof_cycles.delete();
+    latency_max   = 0;
+    latency_lines = 0;
+    in_pixels     = 0;
+    out_pixels    = 0;
+    inflight_max  = 0;
+  endfunction
+
+  function void configure(int unsigned width, int unsigned height, int unsigned block,
+                          int unsigned skip_frames);
+    this.width        = width;
+    this.block        = block;
+    this.frame_pixels = width * height;
+    this.skip_frames  = skip_frames;
+    enabled           = 1'b1;
+  endfunction
+
+  function longint unsigned latency_limit();
+    return 2 * block * width + 4096;
+  endfunction
+
+  function longint unsigned inflight_limit();
+    longint unsigned row = longint'(block) * width;
+    return row + (row * 7) / 8 + 2048;
+  endfunction
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  function void input_beat(beat_t beat, longint unsigned cycle);
+    if (!enabled) return;
+    in_pixels++;
+    if (beat.last) line_end_cycles.push_back(cycle);
+    if (in_pixels > out_pixels && in_pixels - out_pixels > inflight_max)
+      inflight_max = in_pixels - out_pixels;
+  endfunction
+
+  function void output_beat(beat_t beat, longint unsigned cycle);
+    if (!enabled) return;
+    out_pixels++;
+    if (beat.user) sof_cycles.push_back(cycle);
+    if (beat.last && line_end_cycles.size() > 0) begin
+      longint unsigned latency = cycle - line_end_cycles.pop_front();
+      latency_lines++;
+      if (latency > latency_max) latency_max = latency;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  function void report(string label, bit judge, output int unsigned failures);
+    real period_max = 0.0;
+    real period_sum = 0.0;
+    int  periods = 0;
+
+    failures = 0;
+    for (int i = int'(skip_frames); i + 1 < sof_cycles.size(); i++) begin
+      real period = real'(sof_cycles[i+1] - sof_cycles[i]) / real'(frame_pixels);
+      period_sum += period;
+      periods++;
+      if (period > period_max) period_max = period;
+    end
+
+    if (periods == 0) begin
+      $display("RESULT throughput %s no frame period measured (%0d frames out, %0d skipped) FAIL",
+               label, sof_cycles.size(), skip_frames);
+      failures++;
+    end else begin
+      bit ok = !judge || period_max <= period_limit;
+      $display(
+          "RESULT throughput %s %.3f cycles/pixel worst, %.3f mean, over %0d periods, limit %.2f %s",
+          label, period_max, period_sum / periods, periods, period_limit,
+          vtnr_tb_log::verdict(judge, ok));
+      if (!ok) failures++;
+    end
+
+    if (latency_lines == 0) begin
+      $display("RESULT latency %s no line measured FAIL", label);
+      failures++;
+    end else begin
+      bit ok = !judge || latency_max <= latency_limit();
+      $display("RESULT latency %s %0d cycles worst over %0d lines, limit %0d %s", label,
+               latency_max, latency_lines, latency_limit(),
+               vtnr_tb_log::verdict(judge, ok));
+      if (!ok) failures++;
+    end
+
+    report_inflight(label, failures);
+  endfunction
+
+  // The limit of section 10 counts pixels written to the line buffer, which
+  // trail the accepted ones by a few cycles, so a small slack is allowed.
+  function void report_inflight(string label, inout int unsigned failures);
+    bit ok = inflight_max <= inflight_limit() + inflight_slack;
+    $display("RESULT inflight %s %0d pixels worst, limit %0d plus %0d %s", label, inflight_max,
+             inflight_limit(), inflight_slack, vtnr_tb_log::verdict(1'b1, ok));
+    if (!ok) failures++;
+  endfunction
+
+endclass
