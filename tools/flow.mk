@@ -7,6 +7,5 @@
 ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_F)
 
 # four-state simulation of a testbench file list
-SIM4_CMD = poppy sim
-SIM4_SEED = --seed
-SIM4_RANDOM_START = --two-state=random:$(SEED) --two-state-module vtnr_top
+SIM4_CMD = poppy sim --seed 1
+SIM4_RANDOM_START = --two-state=random:1 --two-state-module vtnr_top
