@@ -11,7 +11,7 @@ SEED    ?= 1
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-sim test-model clean
+.PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean
 
 all: lint elab test
 
@@ -49,10 +49,14 @@ elab:
 # Tests
 # =============================================================================
 
-test: test-model test-sim
+test: test-model test-sim test-four-state
 
 test-sim:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS)
+
+test-four-state:
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build-dir $(BUILD)/sim4 \
+	  --four-state "$(SIM4_CMD)" --random-start "$(SIM4_RANDOM_START)"
 
 test-model:
 	$(MAKE) -C . model-check

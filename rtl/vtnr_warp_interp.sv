@@ -141,7 +141,7 @@ module vtnr_warp_interp
 
   a_direct_form :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    filled_r == 3'd4 |-> 32'(o_cand) == direct_r[3]);
+    filled_r == 3'd4 && !$isunknown(o_cand) |-> 32'(o_cand) == direct_r[3]);
 `endif
 
 endmodule

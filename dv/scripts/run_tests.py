@@ -9,6 +9,10 @@ A list line reads: <name> <file list> <top module> [plusargs...]
 Tests named in dv/tests/known_issues.txt run and are reported, but their
 failure does not fail the run. A known-issue test that passes is reported
 so that its entry can be removed.
+
+With --four-state CMD the tests of dv/tests/four_state.lst run in a
+four-state simulator instead: CMD is the simulator's command, and a
++random_start word in a line is replaced by the words of --random-start.
 """
 
 import argparse
@@ -32,9 +36,9 @@ VERILATOR_FLAGS = [
 ]
 
 
-def read_lists(pattern):
+def read_lists(pattern, paths):
     tests = []
-    for path in sorted(LIST_DIR.glob("*.list")):
+    for path in paths:
         for number, line in enumerate(path.read_text().splitlines(), 1):
             line = line.split("#", 1)[0].strip()
             if not line:
@@ -75,19 +79,20 @@ def build(flist, top, build_dir, jobs, extra):
     return result.returncode == 0, obj / f"V{top}", log
 
 
-def run(name, binary, plusargs, log_dir, timeout):
+def run(name, command, log_dir, timeout):
     log = log_dir / f"{name}.log"
     start = time.time()
     try:
         with log.open("w") as out:
-            result = subprocess.run([str(binary), "+verilator+rand+reset+2", *plusargs],
+            result = subprocess.run(command,
                                     cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                     timeout=timeout)
         code = result.returncode
     except subprocess.TimeoutExpired:
         code = "timeout"
     text = log.read_text(errors="replace")
-    passed = code == 0 and re.search(r"^TEST PASSED\s*$", text, re.M) is not None
+    passed = (code == 0 and re.search(r"^TEST PASSED\s*$", text, re.M) is not None
+              and re.search(r"^(ERROR|%Error)", text, re.M) is None)
     results = re.findall(r"^RESULT .*$", text, re.M)
     return name, passed, code, time.time() - start, results
 
@@ -99,9 +104,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--four-state", default="", help="four-state simulator command")
+    parser.add_argument("--random-start", default="", help="options for a random start state")
     args = parser.parse_args()
 
-    tests = read_lists(args.filter)
+    if args.four_state:
+        tests = read_lists(args.filter, [LIST_DIR / "four_state.lst"])
+    else:
+        tests = read_lists(args.filter, sorted(LIST_DIR.glob("*.list")))
     if not tests:
         sys.exit("no test selected")
     known = read_known()
@@ -110,6 +120,29 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     extra = [f"+define+{d}" for d in args.define]
 
+    if args.four_state:
+        outcomes = run_four_state(tests, args, log_dir)
+    else:
+        outcomes = run_two_state(tests, args, build_dir, log_dir, extra)
+    report(outcomes, known, log_dir)
+
+
+def run_four_state(tests, args, log_dir):
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = []
+        for name, flist, top, plusargs in tests:
+            words = []
+            for word in plusargs:
+                words += args.random_start.split() if word == "+random_start" else [word]
+            command = [*args.four_state.split(), "-f", flist, "--top", top, *words]
+            futures.append(pool.submit(run, name, command, log_dir, args.timeout))
+        for future in concurrent.futures.as_completed(futures):
+            outcomes.append(future.result())
+    return outcomes
+
+
+def run_two_state(tests, args, build_dir, log_dir, extra):
     # one build per bench
     benches = sorted({(t[1], t[2]) for t in tests})
     binaries = {}
@@ -134,11 +167,14 @@ def main():
             if (flist, top) in failed_builds:
                 outcomes.append((name, False, "build", 0.0, []))
                 continue
-            futures.append(pool.submit(run, name, binaries[(flist, top)], plusargs,
-                                       log_dir, args.timeout))
+            command = [str(binaries[(flist, top)]), "+verilator+rand+reset+2", *plusargs]
+            futures.append(pool.submit(run, name, command, log_dir, args.timeout))
         for future in concurrent.futures.as_completed(futures):
             outcomes.append(future.result())
+    return outcomes
 
+
+def report(outcomes, known, log_dir):
     passed = failed = expected = 0
     for name, ok, code, seconds, results in sorted(outcomes):
         if ok:
