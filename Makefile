@@ -59,7 +59,7 @@ test-four-state:
 	  --four-state "$(SIM4_CMD)" --random-start "$(SIM4_RANDOM_START)"
 
 test-model:
-	$(MAKE) -C . model-check
+	$(PYTHON) dv/scripts/check_model.py
 
 clean:
 	rm -rf $(BUILD)
