@@ -1,0 +1,206 @@
+==========================
+Villach-TNR RTL Mutants
+==========================
+
+1 Design
+========
+
+The mutants measure whether the testbenches notice a wrong line of RTL. Each
+mutant is one line of one unit with one fault, a deliberate test bug that is
+applied to a copy of ``rtl/`` and run against the test of its unit. The design
+itself is never changed. Thirty lines are drawn once, 15 in control logic and
+15 in the datapath, and kept in ``dv/mutants/mutants.tsv`` with the test that
+must catch each. A mutant that survives gets a new test or is shown to be
+equivalent, and at most two survivors can be waived with a reason.
+
+2 Drawing
+=========
+
+2.1 Candidate lines
+-------------------
+
+``dv/mutants/draw.py`` reads every file in ``rtl/`` except the packages, the
+RAM wrappers and models and ``vtnr_top.sv``, which is wiring only. A line is a
+candidate when it holds an expression that one of the operators in section 2.3
+can change. Module and function headers, port declarations, instance
+connections, declarations, loop headers, comments, lines of ``begin`` and
+``end``, and everything inside ``ifndef SYNTHESIS`` are never candidates. The
+reset test ``if (!i_rst_n)`` is left out as well, because every test kills it
+in the first cycles.
+
+The unit of a file is taken from its name. All ``vtnr_dma*`` files form the
+DMA unit, for example, and the FIFO files form their own unit.
+
+2.2 Control and data
+--------------------
+
+A candidate is control when any of the following holds:
+
+* it is the condition of an ``if`` or a case label,
+* the name of its target contains a handshake, state, counter, pointer or
+  enable word (``valid``, ``ready``, ``take``, ``state``, ``count``, ``ptr``,
+  ``x``, ``row`` and the other words listed in the script), and no data word
+  (``data``, ``pixel``, ``sum``, ``addr``, ``slot`` and the others),
+* its target adds to or subtracts from itself, so it is a counter.
+
+Every other candidate is data. A line that continues a statement takes the
+class of the line that starts it.
+
+2.3 Fault operators
+-------------------
+
+The operators in the table below are the fixed list. For each drawn line the
+list is shuffled with a generator seeded from the draw seed, the file and the
+line number, and the first operator that applies is used at its leftmost site.
+
+============= ===================================================================
+Operator      Change
+============= ===================================================================
+eq_swap       ``==`` and ``!=`` are swapped
+lt_swap       ``<`` and ``>=`` are swapped
+gt_swap       ``>`` and ``<=`` (as a comparison) are swapped
+logic_swap    ``&&`` and ``||`` are swapped
+bitwise_swap  binary ``&`` and ``|`` are swapped
+add_to_sub    ``+`` becomes ``-``
+const_step    a constant is raised or lowered by 1 (0 always becomes 1)
+index_step    a constant bit index is raised or lowered by 1
+shift_step    a constant shift amount is raised or lowered by 1
+cond_invert   the condition ``c`` of an ``if`` becomes ``!(c)``
+stuck_0       the right-hand side of a one-line assignment becomes ``'0``
+stuck_1       the right-hand side of a one-line assignment becomes ``'1``
+============= ===================================================================
+
+A stuck fault always differs from the old value. A line that assigns a
+constant 0 is stuck at ``'1`` and a line that assigns 1 or all ones is stuck
+at ``'0``.
+
+2.4 Draw
+--------
+
+The candidates of each class are shuffled by ``shuf`` with the random source
+``yes 4711``. Lines are taken in that order until 15 of the class are held,
+with at most two lines per file and four per unit. The ids run from ``m01`` in
+the order the rows were drawn.
+
+``make mutants-draw`` writes the table when it does not exist. When it exists,
+the table is never rewritten and only the shortfall of each class is drawn
+and appended under new ids. A row leaves the table only when its mutant does
+not build or its line is gone from the RTL, and the next draw replaces it with
+a line of the same class. ``run.py --check`` compares every row with the RTL
+without building, and ``--prune`` removes the rows that are gone or do not
+build.
+
+3 Table
+=======
+
+The table ``dv/mutants/mutants.tsv`` is tab separated with the columns below.
+Its header comment repeats that every row is a deliberate test bug.
+
+========= ===================================================================
+Column    Content
+========= ===================================================================
+id        Mutant id (``m01`` to ``m30``)
+unit      Unit of the file
+file      RTL file, relative to the repository root
+line      Line number in the RTL at the draw
+class     ``control`` or ``data``
+operator  Fault operator of section 2.3
+old       The line as drawn, without indentation
+new       The line with the fault, without indentation
+test      Test that must catch the mutant, fixed at the draw
+========= ===================================================================
+
+The test of a row follows its unit, as shown in the table below.
+
+================================= ===========================================
+Unit                              Test
+================================= ===========================================
+dma                               ``dma_random_s1`` (``dv/tests/units.list``)
+median                            ``median_seed2`` (``dv/tests/model.list``)
+cache                             ``cache_random_s1`` (``dv/tests/units.list``)
+seq, regs                         ``seq_random_s31`` (``dv/tests/seq.list``)
+every other unit                  ``top_random_s11`` (``dv/tests/top.list``)
+================================= ===========================================
+
+4 Running
+=========
+
+``make mutants`` runs ``dv/mutants/run.py`` on every row whose unit is listed
+in ``dv/mutants/enabled.txt``. The test of each row is first built and run on
+the unchanged design. A test that fails there makes its rows fail as
+``baseline failed``, so a broken test is never counted as kills. For each
+mutant ``rtl/`` is copied to ``build/mutants/<id>/rtl``, the old text is
+checked on its line, the line is replaced, and the test bench is built by
+Verilator with the flags of ``dv/scripts/run_tests.py`` from a copy of its
+file list that points at the mutated copy. The mutants run in parallel, one
+per core. A run is stopped after ten times the baseline time, and never less
+than 60 s.
+
+Every mutant ends with one of the verdicts in the table below.
+
+=============== ================================================================
+Verdict         Meaning
+=============== ================================================================
+killed          The test failed by a check (``TEST FAILED``), an assertion or
+                its cycle watchdog
+survived        The test printed ``TEST PASSED``
+not built       The mutated design does not build
+gone            The line no longer reads as the old text
+timeout         No verdict within the wall-clock limit
+crashed         The run ended without a pass or a failure message
+no test         The row's test is in no list in ``dv/tests/``
+baseline failed The test fails on the unchanged design
+=============== ================================================================
+
+The run prints one line per mutant and ends with ``N killed, N survived, N
+not built``. It exits non-zero unless every run mutant is killed or is a
+survivor waived in ``dv/mutants/waived.txt``. A waiver is a line ``<id>
+<reason>``, and more than two waivers are refused. A timeout, a crash or a row
+that does not build is never a kill, and it fails the run. Per-mutant logs
+and ``results.tsv`` are written to ``build/mutants/``.
+
+A unit joins ``enabled.txt`` once its own tests pass in CI.
+
+5 Results
+=========
+
+The results below are those of ``make mutants`` with ``dma`` and ``median``
+enabled. Three of the 30 rows were run, and all three were killed.
+
+=== ====== ======= ========== ============= =======
+Id  Unit   Class   Operator   Test          Verdict
+=== ====== ======= ========== ============= =======
+m11 median control index_step median_seed2  killed
+m12 median control const_step median_seed2  killed
+m16 dma    data    stuck_0    dma_random_s1 killed
+=== ====== ======= ========== ============= =======
+
+The other 27 rows were not run, because their units are not enabled. The
+table below lists them.
+
+================================================ ====== =======================
+Units                                            Rows   Test
+================================================ ====== =======================
+cache                                            4      ``cache_random_s1``
+seq, regs                                        5      ``seq_random_s31``
+input, filter, warp, fifo, linebuf, emitter,     18     ``top_random_s11``
+field_writer, writeout, blend, confidence
+================================================ ====== =======================
+
+6 Known Issues
+==============
+
+* A trial mutant outside the table, which stops ``vtnr_dma_rd`` from setting
+  the failed-beat flag (``failed_r[i] <= 1'b0`` in place of ``1'b1``),
+  survives ``dma_random_s1``. A read burst whose error is on a beat before
+  the last then goes unreported on the burst error outputs, although the
+  specification (section 2.4 of ``doc/interface.rst``) marks such a burst as
+  failed. The DRAM model of the DMA testbench answers every beat of a burst
+  with the same response, so the case is never produced. A DMA test with an
+  error response on one non-final beat, checked against the burst error
+  report, would catch it.
+* A row holds a line number. An edit above a drawn line moves it, and the
+  row then ends as ``gone`` and must be pruned and replaced by a new draw.
+* No mutant has been checked for equivalence by a formal tool.
+* Stuck faults apply to almost every assignment, so they make up 19 of the
+  30 rows, and two of them (m15, m20) change only a reset value.
