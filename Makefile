@@ -10,6 +10,8 @@ JOBS    ?= $(shell nproc)
 SEED    ?= 1
 
 include tools/flow.mk
+include tools/synth.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean
 
@@ -44,6 +46,16 @@ elab:
 	@mkdir -p $(BUILD)
 	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1 || { tail -40 $(BUILD)/elab.log; exit 1; }
 	@tail -3 $(BUILD)/elab.log
+
+# =============================================================================
+# Synthesis, outside CI: SYN_SIZE=full (default) or reduced
+# =============================================================================
+
+synth:
+	$(SYN_CMD)
+
+synth-reduced:
+	$(MAKE) synth SYN_SIZE=reduced
 
 # =============================================================================
 # Tests

@@ -1,0 +1,97 @@
+==========================
+Design Review
+==========================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was worked later against
+the plan and the requirements. Each row below gives a case that broke the
+plan, its severity, the change now in the specification or the design, and
+the tests or runs that cover it. The tests are named as in ``dv/tests/*.list``
+and run in ``make test``. A row whose cover depends on a unit that is not yet
+built says so.
+
+The table below lists the findings of the first review.
+
+== =========================================== ======== ================================== =================================
+#  Failing case                                Severity Change                             Cover
+== =========================================== ======== ================================== =================================
+1  A slot still being written had no holder,   critical Slots are free, writing, history   ``top_slow_write`` (history 5,
+   so the next start of frame could take it             or retired, a frame holds its own  eight or more frames, slow write
+   and overwrite the previous frame's tail.             slot until its last write is       channel), ``seq_slow_ack``,
+                                                        answered, and an assertion checks  ``seq_random_s31`` to ``s36``,
+                                                        that every acknowledged write      assertion in ``vtnr_seq`` in
+                                                        targets a slot still writing.      every test
+2  A flush or size change at frame t+1 was     critical A frame enters the history list    ``top_size_change``,
+   undone when frame t joined the list later,           when its last line is accepted,    ``top_flush``, ``seq_flush``,
+   so t+1 matched against a frame of another            flush causes are applied at the    ``seq_history``, random
+   size and waited for rows that never came.            next start of frame before the     configurations, geometry
+                                                        references are fixed, and an       assertion in ``vtnr_seq``
+                                                        assertion checks the geometry.
+3  Holding frame t+1 until frame t's scene-cut critical No barrier: the confidence unit    Latency in ``top_tput_*`` (every
+   decision lost about one pipeline depth per           applies the cut in block order,    line of every frame),
+   frame and latency grew without bound.                and the input limits pixels held   ``seq_scene_cut``. A scene cut at
+                                                        to a fixed bound.                  the top level needs the SAD test,
+                                                                                           which needs the estimators
+4  At ranges 5, 9 and 13 the fine search       major    The fine centre is clamped into    Not built yet (fine estimator).
+   centred on four times the coarse vector              the range (specification 8.2).     Rule in the specification
+   had no candidate inside the range.
+5  Video was accepted right after reset with   major    ENABLE resets to 0, no TREADY and  ``top_sof_first_cycle``,
+   default settings, and a legal commit could           no memory traffic before an        ``top_commit_overlap``,
+   make slots overlap at a larger size.                 accepted commit, and the commit    ``seq_commit``,
+                                                        check covers overlap at the        ``fs_sof_first_cycle``
+                                                        committed size.
+6  With the write channel stalled, write-back  major    Write-back of a column waits for   ``top_aw_hold``, ``top_w_hold``,
+   overwrote pixels before the history                  the write-out of that column, and  order assertions in
+   write-out read them.                                 a line is released only when both  ``vtnr_filter`` and
+                                                        emitted and written out.           ``vtnr_input``
+7  The composer needed two serial DRAM round   critical Field band fetched a block row     Not built yet (composer)
+   trips per block.                                     ahead and a FIFO between the
+                                                        composer's front and refine stages
+8  At 8x8 with an odd block count per row, the critical The last odd block is written as   ``top_width_8mod16``,
+   write-back waited for a partner block that           a half word.                       ``top_odd_sizes``
+   never came.
+9  Counting only sink-ready cycles scored a    major    The target is judged on the raw    ``top_tput_512x512_b16``,
+   design far slower than the headline stream           frame period with the stalls on    ``top_tput_512x512_b8``,
+   as passing.                                          the memory port, and the 70%       ``top_tput_2048x128_b16``,
+                                                        video-stall run is reported.       ``top_tput_2048x128_b8``,
+                                                                                           ``top_tput_stall_512x512_b16``
+10 The read budget assumed 1.2 beats per cycle major    Capacity taken as 1.0 beat per     ``dma_read_perf`` (1.0 beat per
+   where the R channel carries 1.0.                     cycle, worst case to be measured   cycle). The worst case needs the
+                                                        and reported.                      estimators, not built yet
+11 The fine estimator's dependent rounds and   a minor  41 + 2P cycles a block with        Not built yet (fine estimator)
+   serial load did not fit an 8x8 block.                double-buffered window and block
+== =========================================== ======== ================================== =================================
+
+The table below lists the cases of the second set.
+
+== =========================================== ======== ================================== ================================
+#  Failing case                                Severity Change                             Cover
+== =========================================== ======== ================================== ================================
+12 Enabled or reset while the source is in     critical While ENABLE is set and a commit   ``top_enable_midframe``,
+   mid-frame, the block waited for a start of           is pending or active, beats that   ``top_malformed_mid_start``,
+   frame that the source could never present.           arrive between frames without      ``top_reset_midtraffic_s40``,
+                                                        TUSER are taken and dropped.       ``fs_reset_midtraffic``
+13 New slot bases neither flushed history nor  major    A base change is a flush cause,    ``seq_flush`` (base change and
+   protected buffers still in use.                      and its start of frame waits until its drain)
+                                                        every read and write of the old
+                                                        bases is answered.
+14 A flushed slot could be given to a new      critical A frame holds its own slot until   ``seq_slow_ack``, ``seq_flush``,
+   frame while its own frame still wrote to    it.      its last write is answered, and    ``top_slow_write``, assertion in
+                                                        the slot is free only then.        ``vtnr_seq``
+15 The filter path had no slack in its budget, major    Warp, median and blend run two     ``top_tput_*`` latency results,
+   and a pixel count limit did not bound                pixels a clock, and the input      ``top_sink_hold``,
+   latency when the pipeline ran slower.                limit is 15/8 of a block row plus  ``top_stall70``
+                                                        2,048 pixels.
+16 After a read error the output depended on   major    A failed tile carries its poison,  ``top_read_error_decerr``,
+   DRAM timing, and a t-1 error spoiled the             exclusion starts at the first      ``top_read_error_slverr``,
+   other references through v1.                         block in order whose source uses   ``cache_random_s1``,
+                                                        it, and composition without v1 is  ``cache_late_fail_s7``. The v1
+                                                        specified.                         rule needs the composer
+17 A write error removed a frame from the      major    A failed frame keeps its position  ``top_write_error_slverr``,
+   list, so reference k no longer meant frame           in the list, so reference k always ``top_write_error_decerr``,
+   t-k and composed vectors pointed at the              names frame t-k.                   ``seq_write_err``
+   wrong frame.
+== =========================================== ======== ================================== ================================

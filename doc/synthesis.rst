@@ -1,0 +1,215 @@
+==========================
+Villach-TNR Synthesis
+==========================
+
+1 Design
+========
+
+``vtnr_top`` is synthesized flat at the ASAP7 slow corner (RVT cells, SS
+Liberty) against the constraints in ``syn/vtnr.sdc``, with the Liberty files of
+the platform's RAM macros. The full build (``VTNR_MAX_WIDTH`` and
+``VTNR_MAX_HEIGHT`` of 4096) is made by ``make synth``, and the reduced layout
+build (512 by 512) by ``make synth-reduced``. Netlist, reports and a summary
+(``timing_summary.txt``) are written to ``build/syn/full/`` and
+``build/syn/reduced/``. Both targets are outside CI. The commands of the
+synthesis tool are kept in ``tools/``.
+
+Every register keeps the polarity of its RTL value, so that the netlist can be
+checked for equivalence register by register. Assertions are ignored in
+synthesis. A target fails when the tool fails, when a report is missing or
+cannot be read, or when a constraint line is not applied.
+
+2 Constraints
+=============
+
+2.1 Clock and ports
+-------------------
+
+All ports belong to ``i_clk``. Each port is taken to be registered on the far
+side in the same clock domain, and the far side is given 40% of the period for
+its own clock-to-output or setup time and the wires to the block. This leaves
+60% of the period to the block on each side of a port and 20% for a path from
+an input straight to an output. The minimum delays are 0, which checks hold as
+if the far flip-flop sat at the port with no clock skew. The table below gives
+the values.
+
+==================== ============ =========================================
+Constraint           Value        Ports
+==================== ============ =========================================
+Clock period         3125 ps      ``i_clk`` (320 MHz)
+Input delay, max     1250 ps      every input but ``i_clk``
+Input delay, min     0 ps         every input but ``i_clk``
+Output delay, max    1250 ps      every output
+Output delay, min    0 ps         every output
+Driving cell         BUFx2 (RVT)  every input but ``i_clk``
+Load                 4 fF         every output
+==================== ============ =========================================
+
+There are no false paths, multicycle paths or clock groups.
+
+2.2 Reset
+---------
+
+``i_rst_n`` is synchronous and reaches only data pins, so it is timed as an
+ordinary input and has no recovery or removal check. Its net is unbuffered
+before placement, where its tree is built. The interface requires every valid
+and ready output and ``o_irq`` to be low in the cycle in which the reset is
+sampled low, so the reset also has paths straight to output ports, which fall
+under the 20% feed-through budget.
+
+3 RAM Mapping
+=============
+
+3.1 Rules
+---------
+
+``vtnr_ram_sp`` and ``vtnr_ram_1r1w`` keep the behavioural models in
+simulation and lint. In synthesis an array of 4,096 bits or less stays as
+flip-flops (the model), and a larger array is tiled by depth and width from
+ASAP7 macros. The wrapper picks the macro with the smallest total Liberty area
+over the tiles, and a smaller macro must save more than 1% of the area to win,
+so that an equal fit keeps fewer and larger macros. Single-port arrays use
+``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_64x256``,
+``fakeram7_128x64`` or ``fakeram7_256x32``, which have no write mask. A
+one-read one-write array cannot be made from one-port macros, so it uses
+``fakeregfile_128x64``, ``fakeregfile_64x64`` or ``fakeregfile_32x46``, which
+have a read and a write port, with the write mask tied high and both port
+clocks on ``i_clk``.
+
+The read is registered inside the macro, as in the model. The row of a deep
+array is decoded from the upper address bits into the chip enables, and the
+row of the last read is registered to select the read data. The macro models drive
+their outputs after writes and leave them undefined after idle cycles, while
+the model holds the last read word, so each wrapper keeps a copy of the last
+read word and returns it when the previous cycle had no read. A read and a
+write of the same address in one cycle return the old word in the register
+file's model, as in the wrapper's model, but this is not stated in the macro's
+Liberty file.
+
+3.2 Instances
+-------------
+
+The table below lists the arrays over 4,096 bits and the macros they map to
+in the full build, read from the netlist of ``make synth``.
+
+================================================== ============= ==================== =======
+Instance                                           Words x bits  Macro                Macros
+================================================== ============= ==================== =======
+``u_linebuf.u_ram``                                12288 x 256   fakeram7_256x256     48
+``u_cache.g_ref[*].u_ref_cache.g_bank[*].u_bank``  256 x 256     fakeram7_256x256     8
+``u_input.u_dec.u_acc_ram``                        1024 x 20     fakeregfile_128x64   8
+``u_input.u_dec.u_data_fifo.u_ram``                64 x 256      fakeregfile_64x64    4
+``u_writeout.u_data_fifo.u_ram``                   32 x 256      fakeregfile_32x46    6
+``u_field_writer.u_data_fifo.u_ram``               32 x 256      fakeregfile_32x46    6
+``u_warp.u_current``                               32 x 256      fakeregfile_32x46    6
+``u_warp.g_window[*].u_even``                      18 x 290      fakeregfile_32x46    24
+``u_warp.g_window[*].u_odd``                       16 x 290      fakeregfile_32x46    24
+``u_input.u_bsum.u_acc_ram``                       512 x 24      none, removed        0
+``u_input.u_bsum.u_out.u_ram``                     1024 x 24     none, removed        0
+================================================== ============= ==================== =======
+
+The reference cache has eight banks (two in each of four references), and the
+warp has four windows of one even and one odd array each. The wrapper tiles each warp window array with seven 46-bit macros, and the
+seventh is removed in synthesis because none of its read bits are used. The
+block-sum arrays of the input stage are removed with all their logic, because
+their only reader is the coarse estimator, which is not built. They will map
+to four and eight ``fakeregfile_128x64`` macros once it is. In the reduced
+build the line buffer is six ``fakeram7_256x256`` macros, and the two
+decimator arrays fall under 4,096 bits and stay as flip-flops.
+
+4 Results
+=========
+
+4.1 Figures
+-----------
+
+Two slack figures are given. The estimated slack includes the buffers, clock
+tree and port buffers that layout will add. The unbuffered slack is a timing
+of the netlist as written, with an ideal clock and wires estimated from
+fan-out, so a net that drives many macro pins has no buffer tree yet. Hold is
+not timed at this step. The table below gives the figures of both builds.
+
+================================== ================== ==================
+Figure                             ``make synth``     ``make synth-reduced``
+================================== ================== ==================
+Cells                              180,643            170,517
+Flip-flops                         35,210             36,974
+Macros                             134                80
+Total area                         188,114 um2        68,506 um2
+Macro area                         162,664 um2        43,966 um2
+Flip-flop area                     10,268 um2         10,782 um2
+Other logic area                   15,182 um2         13,758 um2
+Estimated worst slack              +10 ps             +12 ps
+Unbuffered worst negative slack    -525 ps            -249 ps
+Unbuffered total negative slack    -4,995,907 ps      -983 ps
+Unbuffered failing endpoints       12,724             7
+of which at macro pins             12,720             0
+Wall time (2 threads)              56 s               61 s
+================================== ================== ==================
+
+The clock of 3125 ps is met by the estimate in both builds and missed in the
+unbuffered timing.
+
+4.2 Paths by unit
+-----------------
+
+The table below lists the worst paths, grouped by the unit of their start and
+end point, with their slack in the full build. Each is read from the reports
+of ``make synth`` (``paths_registers.rpt``, ``paths_macros.rpt`` and
+``estimate.rpt``).
+
+=== ======= ================================== ================================== ========== ==========
+No  Unit    Start point                        End point                          Unbuffered Estimated
+=== ======= ================================== ================================== ========== ==========
+1   linebuf ``u_filter.u_wb_fifo.rd_ptr_r``    write data and address pins of     -525 ps    met
+                                               the 48 line RAM macros
+2   input   ``i_s_axis_tuser``                 ``u_input.ring_ok_r``              -80 ps     +76 ps
+3   dma     ``u_dma.u_rd.u_pool.shared_r``     ``u_dma.u_rd.g_split[2]``          -49 ps     +314 ps
+                                               ``.u_split.addr_r``
+4   top     ``i_rst_n``                        ``o_m_axi_wvalid``, ``o_irq``      met        +10 ps
+5   cache   ``u_port.look_strip_r``            ``u_ref_cache.u_fill_fifo``        met        +294 ps
+                                               ``.count_r``
+=== ======= ================================== ================================== ========== ==========
+
+The fixes below are for the designer of each unit and are listed by the
+number of the path.
+
+1. The line buffer drives the granted request straight from the arbiter into
+   48 macros (12,720 endpoints). Registering the granted address, write data
+   and write enable after the arbiter gives the tree to the macros a whole
+   cycle.
+2. The input stage computes TREADY and the accept enable from the port, and
+   the enable fans out to more than 100 loads and to the ring adder. A register
+   slice on the stream input lets both start at a flip-flop.
+3. The DMA read side turns a pool grant into a split address with a long
+   carry chain in one cycle. A register stage between the pool and the split
+   units, or a 4 KB boundary precomputed from registered values, gives room.
+4. The interface needs the reset to force every valid and ready output and
+   ``o_irq`` low in the cycle it is sampled, so this feed-through stays. The
+   reset reaches the output gates through a tree shared with other loads, and
+   a separate copy of ``i_rst_n`` for the output gates would shorten it.
+5. No change is needed now.
+
+In the reduced build the DMA path is the only unbuffered failure
+(-249 ps, 7 endpoints), because its line buffer has six macros
+instead of 48. The DMA path moves by about 200 ps between the two builds
+although the unit is the same, which shows how much the result of one build
+can vary around a path that is close to the clock.
+
+5 Known Issues and Limits
+=========================
+
+* The unbuffered timing fails at 12,724 endpoints in the full build, 12,720 of
+  them on the nets that feed the 48 line RAM macros. The estimate, which adds
+  buffers, meets the clock, and a timing after placement is needed to settle
+  these paths.
+* The paths of section 4.2 with under 100 ps of estimated slack
+  (``i_rst_n`` to outputs, the input stage) are likely to fail after layout
+  unless they are changed as listed.
+* Hold is not checked by synthesis. The minimum delays are for layout.
+* The block-sum arrays of the input stage are not in the netlist (section
+  3.2), so the area grows when the estimators are added.
+* Equivalence of the netlist to the RTL has not been checked.
+* The read of a one-read one-write macro at the address being written returns
+  the old word in the model, which the wrappers rely on, but the macro's
+  Liberty file does not state it.
