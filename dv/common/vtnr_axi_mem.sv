@@ -100,6 +100,7 @@ module vtnr_axi_mem #(
   int                             r_gap_percent = 0;
   int                             b_gap_percent = 0;
   bit                             reorder = 1'b0;
+  bit                             beat_errors = 1'b0;
 
   int unsigned                    rule_breaks = 0;
   int unsigned                    reads_open = 0;
@@ -201,6 +202,12 @@ module vtnr_axi_mem #(
 
   function automatic void set_reorder(bit en);
     reorder = en;
+  endfunction
+
+  // Optional mode in which a failing read burst answers its error only on the
+  // beats that overlap an error range, and OKAY on the others.
+  function automatic void set_read_errors_per_beat(bit en);
+    beat_errors = en;
   endfunction
 
   function automatic void add_error_range(bit is_write, longint unsigned lo, longint unsigned hi,
@@ -503,7 +510,7 @@ module vtnr_axi_mem #(
         rvalid_q   = 1'b1;
         rid_q      = rd_bursts[pick].id;
         rdata_q    = read_word(addr);
-        rresp_q    = rd_bursts[pick].resp;
+        rresp_q    = beat_errors ? range_resp(1'b0, addr, 0) : rd_bursts[pick].resp;
         rlast_q    = (rd_bursts[pick].beat == rd_bursts[pick].len);
         r_serial_q = rd_bursts[pick].serial;
         rd_bursts[pick].beat++;

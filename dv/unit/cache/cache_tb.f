@@ -1,0 +1,2 @@
+-f rtl/vtnr.f
+dv/unit/cache/tb_cache.sv
