@@ -4,7 +4,7 @@
 
 # elaboration check: refuses latches, combinational loops, undriven and
 # multiply driven nets
-ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(RTL_F)
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --ours syn/vtnr_macros.sv --empty-blackboxes -f $(RTL_F)
 
 # four-state simulation of a testbench file list
 SIM4_CMD = poppy sim --seed 1
