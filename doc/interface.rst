@@ -567,11 +567,15 @@ odd n and ``(s[n/2-1] + s[n/2] + 1) >> 1`` for even n. The output pixel is
 --------------
 
 Each frame fills one bank of statistics. The bank of the last finished frame
-is readable in the STATS window while the next frame fills the other, and the
-banks swap, with STATS_READY set, when a frame's last block has passed the
-confidence unit. A read is never split across a swap, so every word of the
-window belongs to one frame. The table below gives the window, one 32-bit word
-per entry.
+is readable in the STATS window while the next frame fills the other. The
+banks swap, and STATS_READY is set, once every block of a frame has been
+counted. For frame t the swap comes after the last pixel of frame t has been
+accepted and before the first pixel of frame t+1 is sent, and there is exactly
+one swap per frame. From that swap until the next one the window holds frame
+t, whose number is in word 69. Before the first swap after reset every word
+reads zero. A read is never split across a swap, so every word of the window
+belongs to one frame. The table below gives the window, one 32-bit word per
+entry.
 
 ========= ========================================================
 Word      Content
@@ -587,8 +591,10 @@ Word      Content
 A block with reference 1 available and SAD_0 computed falls in bin
 ``min(63, (SAD_0 >> log2(B^2)) >> (D - 8))``, D being the depth in bits. An
 exclusion count is the number of blocks in which the reference was available
-and not kept. The mean is the sum of v1 over the counted blocks divided by
-their number, rounded toward zero, or zero when no block counted.
+and not kept. A reference excluded by a failed read is not available
+(section 8.4), so that block is not counted for it. The mean is the sum of v1
+over the counted blocks divided by their number, rounded toward zero, or zero
+when no block counted.
 
 9 Errors and Special Cases
 ==========================
@@ -700,8 +706,13 @@ or duplicated, and their period is reported.
 11 Present Build
 ================
 
-The coarse and fine estimators, the motion-field composer and the statistics
-unit are not yet present. Every vector is zero, no SAD is computed, so the SAD
-test of section 8.4 never excludes a reference and no frame is declared a
-scene cut, the field entries hold zero vectors with their valid flags, and
-the STATS window reads zero.
+The coarse and fine estimators and the motion-field composer are not yet
+present. Every vector is zero and no SAD is computed, so the SAD test of
+section 8.4 never excludes a reference and no frame is declared a scene cut.
+The field entries hold zero vectors with their valid flags.
+
+The statistics unit is present and follows section 8.7. Because no SAD is
+computed, no block falls in the histogram, and the bins, the mean and word 70
+read zero. Without a scene cut no available reference goes unkept, so the
+exclusion counts also read zero. Word 69 holds the frame number with the
+scene-cut bit clear, and STATS_READY is set once per frame.

@@ -34,6 +34,8 @@ Input stage        vtnr_input                Frame-length checker, decimator,
                                              block sums
 Line buffer        vtnr_linebuf              48 lines of SRAM, port arbiter
 History write-out  vtnr_writeout             Strip write-out, line release
+Field join         vtnr_field_join           Field items waiting for their
+                                             block records
 Field writer       vtnr_field_writer         Field entry write-back
 Tile cache         vtnr_cache                Four per-reference tile caches
 Confidence         vtnr_confidence           Exclusion and scene-cut counters
@@ -41,12 +43,13 @@ Warp               vtnr_warp                 Source windows, bilinear units
 Filter             vtnr_filter, vtnr_median, Two median lanes, two blend lanes,
                    vtnr_blend                write-back assembly
 Emitter            vtnr_emitter              Raster read-out, AXI4-Stream out
+Statistics         vtnr_stats                Fill and read banks, mean divider
 ================== ========================= ==================================
 
-The coarse and fine estimators, the composer and the statistics unit are not
-yet present. The scheduler's descriptors go straight to the confidence unit
-with zero vectors, and the estimator ports of the cache, the line buffer and
-the DMA are tied off in ``vtnr_top``.
+The coarse and fine estimators and the composer are not yet present. The
+scheduler's descriptors go straight to the confidence unit with zero vectors,
+and the estimator ports of the cache, the line buffer and the DMA are tied off
+in ``vtnr_top``.
 
 3 Shared State
 ==============
@@ -104,6 +107,11 @@ taken when valid and ready are both high, and read data appears on
 ``o_rsp_data`` with ``o_rsp_valid`` of that port exactly ``LB_RD_LATENCY``
 cycles later. The requester must take it then. The arbiter is round robin.
 
+The granted request is registered before it reaches the RAM, and
+``o_rsp_data`` is driven by the RAM's own read register. The read data is held
+until the next read returns. Requests reach the RAM in the order of their
+grants, so a read granted after a write to the same word returns the new word.
+
 Order rules, each checked by an assertion in the unit that must keep it:
 
 * The input stage writes ring line n only when
@@ -130,6 +138,16 @@ The input stage pulses ``o_frame_end`` when the last line of a frame has been
 accepted or filled, with ``o_frame_malformed`` set when the frame broke a rule
 of the specification's section 9.1. It pulses ``o_extra_lines`` once when
 beats arrive after a complete frame and before the next start of frame.
+
+The video input passes through a two-beat register slice in the input stage.
+``o_s_axis_tready`` is driven by a flip-flop and is gated only by the reset
+and, between frames, by ENABLE and the commit state. A start-of-frame beat can
+be taken from the port before its grant and waits in the slice. TREADY is held
+low behind a beat with TUSER or TLAST until the stage has consumed it, so the
+stage always knows whether a frame has ended before another beat enters. This
+costs one cycle of TREADY low after every TLAST beat. A full line ring or the
+in-flight limit reaches TREADY only once the slice is full, which is up to two
+beats later.
 
 The filter pulses ``o_row_filtered`` with the row's ``row_t`` once the last
 word of the row has been written back, and ``o_frame_filtered`` once the last
@@ -162,8 +180,62 @@ the two blocks of one word, and the last block of a row with an odd block
 count is written as a half word with the other half zero, because that half
 lies beyond the frame and the write-out has already read it.
 
-8 DMA
-=====
+8 Block Records
+===============
+
+Whether a reference is excluded for a block by a failed read is known only
+when the warp has loaded the block's source windows, after the confidence unit
+has already produced the block's field item. At the end of each load the warp
+therefore presents a ``block_rec_t`` on ``o_rec``, in block order. It holds
+``failed``, the references excluded by a failed read, which is the sticky
+per-frame flag of section 9.2 of the specification, together with the keep
+flags, SAD_0 and v1 that the warp received with the descriptor.
+
+The field join (``vtnr_field_join``) queues the field items of the confidence
+unit and the failed flags of the records, and passes an item on to the field
+writer with ``entry.valid`` cleared at every failed reference once both heads
+are present. A record is taken only when the statistics unit takes it in the
+same cycle, so the statistics unit sees every block exactly once and never
+waits for the field writer's queue to drain.
+
+The join cannot deadlock the block chain. A field item is pushed in the same
+cycle as its descriptor, so the descriptor of every item waiting in the join
+is already in the confidence unit's output queue, the warp's queue or the
+warp's load stage, and the warp needs nothing from the field path to load it.
+The record queue waits only for the field writer, which drains through the
+DMA independently of the warp. The item queue holds 16 entries, more than the
+13 blocks that can sit between the confidence unit and the end of a load, so
+the confidence unit is not held back by blocks that the warp has yet to load.
+
+The warp starts a load only when its record register will be free at the end
+of it, so a finished load never waits for its record. The statistics unit
+holds off records for about 30 cycles after the last block of a frame while
+its divider runs. The last record of frame t is always taken before the warp
+starts the first block of frame t+1, which places the bank swap before the
+first pixel of frame t+1 is sent.
+
+9 Statistics
+============
+
+The statistics unit counts each block two cycles after it takes the record.
+A reference k is available when ``ref_avail[k]`` is set and ``failed[k]`` is
+clear, and the block adds one to the exclusion count of every available
+reference that is not kept. A block with reference index 0 available and
+``sad_valid`` set adds one to its histogram bin and to the block count, and
+adds v1 to the two vector sums.
+
+The counters sit in flops in a fill bank and a read bank. After the frame's
+last block, a restoring divider finds the magnitude of each mean from the
+magnitude of its sum and the block count, one quotient bit a cycle for x and y
+together, and the sign is applied afterwards. In the cycle of the last
+quotient bit the fill bank is copied into the read bank and cleared, and
+STATS_READY is raised one cycle later. ``vtnr_top`` merges this event into the
+event bits that the sequencer passes to the registers, so STATUS keeps one
+owner. A window read latches its word from the
+read bank in the APB setup phase and presents it in the access phase.
+
+10 DMA
+======
 
 A read request names up to 256 beats at a 32-byte aligned address. The DMA
 splits it into INCR bursts of at most 16 beats that never cross a 4 KB
@@ -175,5 +247,11 @@ request only when it can take every beat of it, so RREADY stays high. Write
 requests split likewise, and the requester supplies data beats on its own
 port in order. ``o_wr_ack`` reports each request once all of its bursts have
 been answered, in request order per requester, with ``error`` set when any of
-them failed. ``o_rd_issue`` and ``o_rd_done`` report each read burst's address
+them failed and ``resp`` holding the first failed response. ``o_rd_issue`` and ``o_rd_done`` report each read burst's address
 issue and last beat with its slot.
+
+On the read side a request splitter steps to its next burst in the cycle after
+its grant and takes no part in arbitration in that cycle, so one requester
+issues at most one burst every two cycles. The pool count and the burst record
+are taken at the grant. A splitter takes its next request in the cycle after
+the grant of its last burst.

@@ -23,6 +23,7 @@ rtl/vtnr_input_dec.sv
 rtl/vtnr_input.sv
 rtl/vtnr_linebuf.sv
 rtl/vtnr_writeout.sv
+rtl/vtnr_field_join.sv
 rtl/vtnr_field_writer.sv
 rtl/vtnr_cache_port.sv
 rtl/vtnr_cache_post.sv
@@ -36,4 +37,5 @@ rtl/vtnr_median.sv
 rtl/vtnr_blend.sv
 rtl/vtnr_filter.sv
 rtl/vtnr_emitter.sv
+rtl/vtnr_stats.sv
 rtl/vtnr_top.sv

@@ -42,11 +42,7 @@ module vtnr_dma_wr
     output logic                  o_wvalid,
     input  logic                  i_wready,
     input  logic [  AXI_ID_W-1:0] i_bid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // bit 0 only tells EXOKAY from OKAY and DECERR from SLVERR, neither of which
-    // changes the acknowledgement
     input  logic [           1:0] i_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  i_bvalid,
     output logic                  o_bready
 );
@@ -303,12 +299,14 @@ module vtnr_dma_wr
   // Responses and acknowledgements
   // ===========================================================================
 
-  logic                       resp_err;
-  dma_wr_burst_t              head;
-  logic                       head_failed;
-  logic          [NUM_WR-1:0] failed_r;  // an earlier burst of the request failed
-  logic                       ack_valid_r;
-  dma_wr_ack_t                ack_r;
+  logic                            resp_err;
+  dma_wr_burst_t                   head;
+  logic                            head_failed;
+  logic          [NUM_WR-1:0]      failed_r;  // an earlier burst of the request failed
+  logic          [NUM_WR-1:0][1:0] failed_resp_r;  // response of that burst
+  logic          [       1:0]      head_failed_resp;
+  logic                            ack_valid_r;
+  dma_wr_ack_t                     ack_r;
 
   // responses of an ID with nothing outstanding are dropped
   for (genvar i = 0; i < NUM_WR; i++) begin : g_hit
@@ -319,14 +317,16 @@ module vtnr_dma_wr
   assign resp_err = i_bresp[1];  // SLVERR or DECERR
 
   always_comb begin
-    head        = '0;
-    head_failed = 1'b0;
-    resp_id     = '0;
+    head             = '0;
+    head_failed      = 1'b0;
+    head_failed_resp = RESP_OKAY;
+    resp_id          = '0;
     for (int i = 0; i < NUM_WR; i++) begin
       if (resp_hit[i]) begin
-        head        = track_head[i];
-        head_failed = failed_r[i];
-        resp_id     = WR_ID_W'(i);
+        head             = track_head[i];
+        head_failed      = failed_r[i];
+        head_failed_resp = failed_resp_r[i];
+        resp_id          = WR_ID_W'(i);
       end
     end
   end
@@ -345,6 +345,15 @@ module vtnr_dma_wr
     end
   end
 
+  // the first failed response of a request is the one reported
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_WR; i++) begin
+      if (resp_hit[i] && !failed_r[i]) begin
+        failed_resp_r[i] <= i_bresp;
+      end
+    end
+  end
+
   // acknowledgement fields, not reset
   always_ff @(posedge i_clk) begin
     if (resp && head.last) begin
@@ -354,6 +363,7 @@ module vtnr_dma_wr
       ack_r.row       <= head.side.row;
       ack_r.row_last  <= head.side.row_last;
       ack_r.error     <= head_failed || resp_err;
+      ack_r.resp      <= head_failed ? head_failed_resp : resp_err ? i_bresp : RESP_OKAY;
     end
   end
 

@@ -290,6 +290,19 @@ package vtnr_pkg;
     field_entry_t     entry;
   } field_item_t;
 
+  // outcome of one block at the warp's load stage, in block order
+  typedef struct packed {
+    logic [CTX_W-1:0]    ctx;
+    logic [BX_W-1:0]     bx;
+    logic [BY_W-1:0]     by;
+    logic                frame_last;
+    logic [NUM_REFS-1:0] failed;  // excluded by a failed read
+    logic [NUM_REFS-1:0] keep;  // as set by the confidence unit
+    logic                sad_valid;  // SAD_0 computed
+    logic [SAD_W-1:0]    sad;  // SAD_0
+    vec_t                vec;  // v1
+  } block_rec_t;
+
   // ===========================================================================
   // Line buffer requests
   // ===========================================================================
@@ -363,6 +376,7 @@ package vtnr_pkg;
     logic [BY_W-1:0]           row;
     logic                      row_last;
     logic                      error;
+    logic [1:0]                resp;  // first failed response, when error is set
   } dma_wr_ack_t;
 
   typedef struct packed {

@@ -159,7 +159,7 @@ module vtnr_seq_slots
   // Write errors
   // ===========================================================================
 
-  // The acknowledgement does not carry the response, so SLVERR is recorded.
+  // Every failed response has bit 1 set, so only bit 0 is taken.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_err_info_r <= '0;
@@ -167,7 +167,7 @@ module vtnr_seq_slots
       write_err_info_r.frame     <= frame_r[i_wr_ack.slot];
       write_err_info_r.ref_index <= '0;
       write_err_info_r.slot      <= i_wr_ack.slot;
-      write_err_info_r.resp      <= RESP_SLVERR;
+      write_err_info_r.resp      <= {1'b1, i_wr_ack.resp[0]};
     end
   end
 

@@ -90,6 +90,7 @@ module vtnr_top
   logic                         commit_refused;
   logic                         flush_taken;
   logic [NUM_EVENTS-1:0]        events;
+  logic [NUM_EVENTS-1:0]        reg_events;
   logic                         active;
   logic [FRAME_W-1:0]           frame_count;
   err_info_t                    read_err_info;
@@ -97,6 +98,7 @@ module vtnr_top
   logic                         stats_rd;
   logic [7:0]                   stats_addr;
   logic [31:0]                  stats_rdata;
+  logic                         stats_ready;
 
   ctx_t         [NUM_CTX-1:0]   ctx_table;
   slot_commit_t [NUM_SLOTS-1:0] slot_commit;
@@ -128,6 +130,15 @@ module vtnr_top
   logic                         field_valid;
   logic                         field_ready;
   field_item_t                  field_item;
+  logic                         joined_valid;
+  logic                         joined_ready;
+  field_item_t                  joined_item;
+  logic                         rec_valid;
+  logic                         rec_ready;
+  block_rec_t                   rec;
+  logic                         stat_valid;
+  logic                         stat_ready;
+  block_rec_t                   stat;
   logic                         scene_cut_valid;
   logic [CTX_W-1:0]             scene_cut_ctx;
   logic                         scene_cut;
@@ -194,10 +205,9 @@ module vtnr_top
   // Units not yet in the chain
   // ===========================================================================
 
-  // The estimators, the composer and the statistics unit are not present.
-  // Descriptors leave the scheduler with zero vectors, the estimator ports
-  // of the cache, the line buffer and the DMA are idle, and the statistics
-  // window reads zero.
+  // The estimators and the composer are not present. Descriptors leave the
+  // scheduler with zero vectors, and the estimator ports of the cache, the
+  // line buffer and the DMA are idle.
   assign est_post_valid          = '0;
   assign est_post                = '0;
   assign est_req_valid           = '0;
@@ -210,7 +220,6 @@ module vtnr_top
   assign rd_req[RD_DEC]          = '0;
   assign rd_req_valid[RD_FIELD]  = 1'b0;
   assign rd_req[RD_FIELD]        = '0;
-  assign stats_rdata             = '0;
 
   // ===========================================================================
   // Registers and frame sequencer
@@ -236,7 +245,7 @@ module vtnr_top
     .i_commit_taken   (commit_taken),
     .i_commit_refused (commit_refused),
     .i_flush_taken    (flush_taken),
-    .i_events         (events),
+    .i_events         (reg_events),
     .i_active         (active),
     .i_frame_count    (frame_count),
     .i_read_err_info  (read_err_info),
@@ -246,6 +255,12 @@ module vtnr_top
     .o_stats_addr     (stats_addr),
     .i_stats_rdata    (stats_rdata)
   );
+
+  // the statistics unit raises its own event beside the sequencer's
+  always_comb begin
+    reg_events                 = events;
+    reg_events[EV_STATS_READY] = events[EV_STATS_READY] || stats_ready;
+  end
 
   vtnr_seq u_seq (
     .i_clk                (i_clk),
@@ -491,13 +506,30 @@ module vtnr_top
     .o_scene_cut       (scene_cut)
   );
 
+  vtnr_field_join u_field_join (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_item_valid (field_valid),
+    .o_item_ready (field_ready),
+    .i_item       (field_item),
+    .i_rec_valid  (rec_valid),
+    .o_rec_ready  (rec_ready),
+    .i_rec        (rec),
+    .o_item_valid (joined_valid),
+    .i_item_ready (joined_ready),
+    .o_item       (joined_item),
+    .o_stat_valid (stat_valid),
+    .i_stat_ready (stat_ready),
+    .o_stat       (stat)
+  );
+
   vtnr_field_writer u_field_writer (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_ctx_table     (ctx_table),
-    .i_item_valid    (field_valid),
-    .o_item_ready    (field_ready),
-    .i_item          (field_item),
+    .i_item_valid    (joined_valid),
+    .o_item_ready    (joined_ready),
+    .i_item          (joined_item),
     .o_wr_req_valid  (wr_req_valid[WR_FIELD]),
     .i_wr_req_ready  (wr_req_ready[WR_FIELD]),
     .o_wr_req        (wr_req[WR_FIELD]),
@@ -528,7 +560,26 @@ module vtnr_top
     .i_lb_rsp_data     (lb_rsp_data),
     .o_beat_valid      (beat_valid),
     .i_beat_ready      (beat_ready),
-    .o_beat            (beat)
+    .o_beat            (beat),
+    .o_rec_valid       (rec_valid),
+    .i_rec_ready       (rec_ready),
+    .o_rec             (rec)
+  );
+
+  vtnr_stats u_stats (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_ctx_table       (ctx_table),
+    .i_rec_valid       (stat_valid),
+    .o_rec_ready       (stat_ready),
+    .i_rec             (stat),
+    .i_scene_cut_valid (scene_cut_valid),
+    .i_scene_cut_ctx   (scene_cut_ctx),
+    .i_scene_cut       (scene_cut),
+    .i_rd              (stats_rd),
+    .i_addr            (stats_addr),
+    .o_rdata           (stats_rdata),
+    .o_ready_event     (stats_ready)
   );
 
   vtnr_filter u_filter (

@@ -15,7 +15,7 @@ module vtnr_warp
     input  logic                i_desc_valid,
     output logic                o_desc_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Block statistics and SADs belong to the confidence unit.
+    // Block statistics and the SADs of older references are not used here.
     input  desc_t               i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -39,7 +39,12 @@ module vtnr_warp
     // candidates, two pixels a beat
     output logic      o_beat_valid,
     input  logic      i_beat_ready,
-    output pix_beat_t o_beat
+    output pix_beat_t o_beat,
+
+    // per-block outcome, in block order
+    output logic       o_rec_valid,
+    input  logic       i_rec_ready,
+    output block_rec_t o_rec
 );
 
   // ===========================================================================
@@ -65,6 +70,8 @@ module vtnr_warp
     logic                 frame_last;
     vec_t [NUM_REFS-1:0]  vec;
     logic [NUM_REFS-1:0]  keep;
+    logic                 sad_valid;   // SAD_0 computed
+    logic [SAD_W-1:0]     sad;         // SAD_0
   } block_t;
 
   typedef enum logic [1:0] {
@@ -98,6 +105,8 @@ module vtnr_warp
   assign desc_in.frame_last = i_desc.frame_last;
   assign desc_in.vec        = i_desc.vec;
   assign desc_in.keep       = i_desc.keep;
+  assign desc_in.sad_valid  = i_desc.sad_valid[0];
+  assign desc_in.sad        = i_desc.sad[0];
   assign desc_push          = i_desc_valid && o_desc_ready;
 
   vtnr_fifo #(
@@ -183,10 +192,12 @@ module vtnr_warp
   logic                                load_first_r;
   logic   [NUM_REFS-1:0]               loaded_r;
   logic   [NUM_REFS-1:0]               poisoned;
+  logic                                rec_valid_r;
 
   assign head_first = (head.bx == '0) && (head.by == '0);
-  assign load_start = head_valid && !load_busy && (half_state_r[load_half_r] == HALF_FREE);
-  assign head_pop   = load_start;
+  assign load_start = head_valid && !load_busy && (half_state_r[load_half_r] == HALF_FREE) &&
+                      (!rec_valid_r || i_rec_ready);
+  assign head_pop = load_start;
 
   // A reference already excluded for the frame is not read again.
   always_comb begin
@@ -269,6 +280,41 @@ module vtnr_warp
       .o_cur_line       (cur_line),
       .o_cur_wdata      (cur_wdata)
   );
+
+  // ===========================================================================
+  // Block records
+  // ===========================================================================
+
+  // A load starts only when the record register will be free at its end, so
+  // a finished load never waits for its record to be taken.
+  block_rec_t rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r <= 1'b0;
+    end else if (load_done) begin
+      rec_valid_r <= 1'b1;
+    end else if (i_rec_ready) begin
+      rec_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_done) begin
+      rec_r.ctx        <= half_block_r[load_half_r].ctx;
+      rec_r.bx         <= half_block_r[load_half_r].bx;
+      rec_r.by         <= half_block_r[load_half_r].by;
+      rec_r.frame_last <= half_block_r[load_half_r].frame_last;
+      rec_r.failed     <= poisoned;
+      rec_r.keep       <= half_block_r[load_half_r].keep;
+      rec_r.sad_valid  <= half_block_r[load_half_r].sad_valid;
+      rec_r.sad        <= half_block_r[load_half_r].sad;
+      rec_r.vec        <= half_block_r[load_half_r].vec[0];
+    end
+  end
+
+  assign o_rec_valid = rec_valid_r;
+  assign o_rec       = rec_r;
 
   // ===========================================================================
   // Output sequence
@@ -622,6 +668,16 @@ module vtnr_warp
   a_done_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_done |-> half_state_r[load_half_r] == HALF_LOADING);
+  a_rec_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_done |-> !rec_valid_r);
+  a_rec_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
+  a_rec_failed_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid |-> (o_rec.failed & ~i_ctx_table[o_rec.ctx].ref_avail) == '0);
   a_window_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seq_emit |-> (5'(seq_line_r) + 5'd1 <= (seq_block16 ? 5'd16 : 5'd8)));

@@ -11,10 +11,8 @@ lint_off -rule UNUSEDPARAM -file "*/vtnr_pkg.sv"
 // given, and takes the whole set so that every caller passes the same type.
 lint_off -rule UNUSEDSIGNAL -file "*/vtnr_pkg.sv" -match "*function variable*'cfg'*"
 
-// The estimator and statistics ports of the cache, the DMA and the registers
-// have no user in this build, which has no estimators, composer or
-// statistics unit.
-lint_off -rule UNUSEDSIGNAL -file "*/vtnr_top.sv" -match "*'stats_*"
+// The estimator ports of the cache and the DMA have no user in this build,
+// which has no estimators or composer.
 lint_off -rule UNUSEDSIGNAL -file "*/vtnr_top.sv" -match "*'est_*"
 lint_off -rule UNUSEDSIGNAL -file "*/vtnr_top.sv" -match "*'rd_req_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/vtnr_top.sv" -match "*'rd_valid'*"
