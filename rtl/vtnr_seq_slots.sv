@@ -43,7 +43,10 @@ module vtnr_seq_slots
   // Parameters and signals
   // ===========================================================================
 
-  localparam int unsigned RD_COUNT_W = $clog2(MAX_RD_OUTSTANDING + 1);
+  // Issue and completion reports reach the sequencer in different cycles, so
+  // a slot can count one burst more than the pool holds for a cycle.
+  localparam int unsigned RD_COUNT_MAX = MAX_RD_OUTSTANDING + 1;
+  localparam int unsigned RD_COUNT_W   = $clog2(RD_COUNT_MAX + 1);
 
   logic         [NUM_SLOTS-1:0]                 writing_r;
   logic         [NUM_SLOTS-1:0]                 writing_nxt;
@@ -214,7 +217,7 @@ module vtnr_seq_slots
       || (i_rd_issue && i_rd_issue_slot == i_rd_done_slot)));
   a_rd_count_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_issue |-> rd_count_r[i_rd_issue_slot] != RD_COUNT_W'(MAX_RD_OUTSTANDING));
+    i_rd_issue |-> rd_count_r[i_rd_issue_slot] != RD_COUNT_W'(RD_COUNT_MAX));
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_assert
     a_free_not_held :
