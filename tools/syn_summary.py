@@ -80,6 +80,9 @@ def main():
     for line in read(out / "endpoints.rpt"):
         if line.startswith("#") or not line.strip():
             continue
+        # the whole report when no endpoint fails
+        if line.strip() == "no path is found":
+            continue
         match = ENDPOINT_RE.match(line)
         if not match:
             fail(f"endpoints.rpt: cannot read '{line}'")

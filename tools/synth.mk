@@ -32,5 +32,6 @@ define SYN_CMD
 	done
 	@if grep -q "SDC-002" $(SYN_LOG); then \
 	  grep "SDC-002" $(SYN_LOG); echo "synth: a constraint line was not applied"; exit 1; fi
-	$(PYTHON) tools/syn_summary.py $(SYN_OUT) | tee $(SYN_OUT)/timing_summary.txt
+	$(PYTHON) tools/syn_summary.py $(SYN_OUT) > $(SYN_OUT)/timing_summary.txt; \
+	  status=$$?; cat $(SYN_OUT)/timing_summary.txt; exit $$status
 endef
