@@ -141,13 +141,26 @@ beats arrive after a complete frame and before the next start of frame.
 
 The video input passes through a two-beat register slice in the input stage.
 ``o_s_axis_tready`` is driven by a flip-flop and is gated only by the reset
-and, between frames, by ENABLE and the commit state. A start-of-frame beat can
-be taken from the port before its grant and waits in the slice. TREADY is held
-low behind a beat with TUSER or TLAST until the stage has consumed it, so the
-stage always knows whether a frame has ended before another beat enters. This
-costs one cycle of TREADY low after every TLAST beat. A full line ring or the
-in-flight limit reaches TREADY only once the slice is full, which is up to two
-beats later.
+and, between frames, by ENABLE and the commit state. TREADY is held low behind
+a beat with TUSER or TLAST until the stage has consumed it, so the stage always
+knows whether a frame has ended before another beat enters. This costs one
+cycle of TREADY low after every TLAST beat.
+
+Between frames a beat is taken only after it has been presented for one cycle
+without TUSER. A beat that is not taken must be presented again unchanged, so
+its TUSER is known from a register. A start of frame therefore stays at the
+port until its grant, and beats between frames are discarded at most every
+other cycle. Within a frame the slice takes beats at full rate before their
+TUSER is seen. A full line ring or the in-flight limit reaches TREADY only once
+the slice is full, which is up to two beats later.
+
+This leaves one known difference from section 5.1 of the specification. A
+beat with TUSER that arrives before the end of a frame (a malformed frame) is
+taken into the slice at full rate, so it is accepted at the port before the
+start-of-frame steps rather than after them. Its frame still waits for ENABLE
+and takes the set committed at its grant. A TREADY driven by a flip-flop at
+full rate cannot avoid this, because the TUSER of a new beat is not known
+before the beat is taken.
 
 The filter pulses ``o_row_filtered`` with the row's ``row_t`` once the last
 word of the row has been written back, and ``o_frame_filtered`` once the last

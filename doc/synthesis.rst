@@ -129,83 +129,86 @@ of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many macro pins has no buffer tree yet. Hold is
 not timed at this step. The table below gives the figures of both builds.
 
-================================== ================== ==================
+================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
-================================== ================== ==================
-Cells                              180,643            170,517
-Flip-flops                         35,210             36,974
+================================== ================== ======================
+Cells                              181,246            169,581
+Flip-flops                         35,256             37,009
 Macros                             134                80
-Total area                         188,114 um2        68,506 um2
+Total area                         188,132 um2        68,495 um2
 Macro area                         162,664 um2        43,966 um2
-Flip-flop area                     10,268 um2         10,782 um2
-Other logic area                   15,182 um2         13,758 um2
-Estimated worst slack              +10 ps             +12 ps
-Unbuffered worst negative slack    -525 ps            -249 ps
-Unbuffered total negative slack    -4,995,907 ps      -983 ps
-Unbuffered failing endpoints       12,724             7
-of which at macro pins             12,720             0
-Wall time (2 threads)              56 s               61 s
-================================== ================== ==================
+Flip-flop area                     10,282 um2         10,793 um2
+Other logic area                   15,186 um2         13,737 um2
+Estimated worst slack              +21 ps             +2 ps
+Unbuffered worst slack             +83 ps             +237 ps
+Unbuffered total negative slack    0 ps               0 ps
+Unbuffered failing endpoints       0                  0
+Wall time (2 threads)              70 s               51 s
+================================== ================== ======================
 
-The clock of 3125 ps is met by the estimate in both builds and missed in the
-unbuffered timing.
+The clock of 3125 ps is met in both builds, by the estimate and in the
+unbuffered timing. Because no endpoint fails, the summary of either build
+could not be written (section 5), and the figures were read from
+``summary.rpt``, ``area.rpt``, ``estimate.rpt`` and the log. The area split
+was added up from ``area.rpt`` by the same cell classes as the summary uses.
 
 4.2 Paths by unit
 -----------------
 
-The table below lists the worst paths, grouped by the unit of their start and
-end point, with their slack in the full build. Each is read from the reports
-of ``make synth`` (``paths_registers.rpt``, ``paths_macros.rpt`` and
-``estimate.rpt``).
+The table below lists the worst paths that the reports name, with their
+slack. The figures of the full build are read from the reports of
+``make synth`` (``worst.rpt``, ``paths_macros.rpt`` and ``estimate.rpt``), and
+those marked reduced from the same reports of ``make synth-reduced``. A slack
+given as met is not listed in that report but lies above its worst figure.
 
-=== ======= ================================== ================================== ========== ==========
-No  Unit    Start point                        End point                          Unbuffered Estimated
-=== ======= ================================== ================================== ========== ==========
-1   linebuf ``u_filter.u_wb_fifo.rd_ptr_r``    write data and address pins of     -525 ps    met
-                                               the 48 line RAM macros
-2   input   ``i_s_axis_tuser``                 ``u_input.ring_ok_r``              -80 ps     +76 ps
-3   dma     ``u_dma.u_rd.u_pool.shared_r``     ``u_dma.u_rd.g_split[2]``          -49 ps     +314 ps
-                                               ``.u_split.addr_r``
-4   top     ``i_rst_n``                        ``o_m_axi_wvalid``, ``o_irq``      met        +10 ps
-5   cache   ``u_port.look_strip_r``            ``u_ref_cache.u_fill_fifo``        met        +294 ps
-                                               ``.count_r``
-=== ======= ================================== ================================== ========== ==========
+=== ======= ================================== ================================== ============ ============
+No  Unit    Start point                        End point                          Unbuffered   Estimated
+=== ======= ================================== ================================== ============ ============
+1   top     ``i_rst_n``                        ``o_m_axi_wvalid``, ``o_irq``      met          +21 ps
+2   top     ``i_rst_n``                        ``o_m_axi_rready``, ``o_irq``      met          +2 ps
+                                                                                               (reduced)
+3   input   ``i_rst_n``                        ``o_s_axis_tready``                met          +144 ps
+4   input   ``u_input.x_r``                    ``u_input.ring_ok_r``              met          +206 ps
+5   cache   ``u_port.look_strip_r``            ``u_ref_cache.tag_r``              +83 ps       met
+6   filter  ``u_filter.u_wb_fifo.count_r``     ``u_warp.p2_sample_r``             met          +220 ps
+                                                                                               (reduced)
+=== ======= ================================== ================================== ============ ============
+
+The line buffer and the DMA read side have no path in these reports. The 40
+worst paths to macro pins are all in the warp, from +352 ps in the full build,
+so every path into the 48 line RAM macros has more slack than that. The line
+buffer registers the granted request before the RAM, the input stage takes
+the video stream through a register slice, and a DMA read splitter steps to
+its next burst one cycle after its grant (see the microarchitecture).
 
 The fixes below are for the designer of each unit and are listed by the
 number of the path.
 
-1. The line buffer drives the granted request straight from the arbiter into
-   48 macros (12,720 endpoints). Registering the granted address, write data
-   and write enable after the arbiter gives the tree to the macros a whole
-   cycle.
-2. The input stage computes TREADY and the accept enable from the port, and
-   the enable fans out to more than 100 loads and to the ring adder. A register
-   slice on the stream input lets both start at a flip-flop.
-3. The DMA read side turns a pool grant into a split address with a long
-   carry chain in one cycle. A register stage between the pool and the split
-   units, or a 4 KB boundary precomputed from registered values, gives room.
-4. The interface needs the reset to force every valid and ready output and
+1. The interface needs the reset to force every valid and ready output and
    ``o_irq`` low in the cycle it is sampled, so this feed-through stays. The
    reset reaches the output gates through a tree shared with other loads, and
    a separate copy of ``i_rst_n`` for the output gates would shorten it.
-5. No change is needed now.
-
-In the reduced build the DMA path is the only unbuffered failure
-(-249 ps, 7 endpoints), because its line buffer has six macros
-instead of 48. The DMA path moves by about 200 ps between the two builds
-although the unit is the same, which shows how much the result of one build
-can vary around a path that is close to the clock.
+2. The same as path 1.
+3. ``o_s_axis_tready`` is a flip-flop gated by the reset, ENABLE and the
+   commit state, so the reset is its latest input. No change is needed now.
+4. The accept enable of the input stage still fans out to more than 100
+   loads. No change is needed now.
+5. The lookup registers of a cache port drive more than 100 loads each. A
+   second copy of ``look_strip_r`` would give room if the path grows.
+6. The ready of the line buffer arbiter is combinational and reaches the
+   warp's sample registers in the same cycle. No change is needed now.
 
 5 Known Issues and Limits
 =========================
 
-* The unbuffered timing fails at 12,724 endpoints in the full build, 12,720 of
-  them on the nets that feed the 48 line RAM macros. The estimate, which adds
-  buffers, meets the clock, and a timing after placement is needed to settle
-  these paths.
-* The paths of section 4.2 with under 100 ps of estimated slack
-  (``i_rst_n`` to outputs, the input stage) are likely to fail after layout
-  unless they are changed as listed.
+* The paths of section 4.2 with under 100 ps of estimated slack (``i_rst_n``
+  to ``o_m_axi_wvalid``, ``o_m_axi_rready``, ``o_irq`` and, in the reduced
+  build, ``o_m_axis_tvalid`` and ``o_s_axis_tready``) are likely to fail
+  after layout unless they are changed as listed.
+* The summary step of ``make synth`` stops with an error when the endpoint
+  report of a build holds no failing endpoint, which is now the case in both
+  builds. ``timing_summary.txt`` is then left empty, and the target still
+  exits 0 because the error is lost in the pipe to ``tee``.
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * The block-sum arrays of the input stage are not in the netlist (section
   3.2), so the area grows when the estimators are added.

@@ -61,6 +61,7 @@ module vtnr_dma_rd
   logic         [NUM_RD-1:0]                  cand_last;
   dma_rd_side_t [NUM_RD-1:0]                  cand_side;
   logic         [NUM_RD-1:0]                  take;
+  logic         [NUM_RD-1:0]                  take_r;
 
   for (genvar i = 0; i < NUM_RD; i++) begin : g_split
     dma_rd_side_t req_side;
@@ -79,7 +80,7 @@ module vtnr_dma_rd
         .i_req_beats(i_req[i].beats),
         .i_req_side (req_side),
         .o_valid    (cand_valid[i]),
-        .i_take     (take[i]),
+        .i_take     (take_r[i]),
         .o_addr     (cand_addr[i]),
         .o_beats    (cand_beats[i]),
         .o_last     (cand_last[i]),
@@ -122,7 +123,7 @@ module vtnr_dma_rd
   ) u_arb (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_req     (cand_valid & allow),
+      .i_req     (cand_valid & ~take_r & allow),
       .i_take    (ar_in_ready),
       .o_valid   (grant_valid),
       .o_grant   (grant),
@@ -131,6 +132,17 @@ module vtnr_dma_rd
 
   assign issue = grant_valid && ar_in_ready;
   assign take  = issue ? grant : '0;
+
+  // A split steps to its next burst one cycle after the grant and sits out of
+  // arbitration in that cycle. This keeps the pool and the arbiter off the
+  // address adder of the split. The burst is recorded at the grant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      take_r <= take;
+    end
+  end
 
   // ===========================================================================
   // Address channel
@@ -373,6 +385,8 @@ module vtnr_dma_rd
       o_rd_valid[i] |-> model_busy[i] && o_rd_last == model_end[i]);
     a_track_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take[i] |-> track_ready[i]);
+    a_no_grant_while_stepping :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[i] |-> !take[i]);
   end
 
   a_ar_hold :

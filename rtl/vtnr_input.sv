@@ -72,9 +72,37 @@ module vtnr_input
     S_DROP
   } state_e;
 
+  typedef struct packed {
+    logic               user;
+    logic               last;
+    logic [PIXEL_W-1:0] data;
+  } beat_t;
+
   // ===========================================================================
   // Declarations
   // ===========================================================================
+
+  // register slice
+  beat_t                                       port_beat;
+  logic                                        port_take;
+  beat_t                                       head_r;
+  beat_t                                       head_nxt;
+  logic                                        head_valid_r;
+  logic                                        head_valid_nxt;
+  beat_t                                       spare_r;
+  beat_t                                       spare_nxt;
+  logic                                        spare_valid_r;
+  logic                                        spare_valid_nxt;
+  logic                                        slice_pop;
+  logic                                        port_ready_r;
+  logic                                        port_ready_nxt;
+  logic                                        peek_valid_r;
+  logic                                        peek_user_r;
+  logic                                        sof_seen;
+  logic                                        beat_valid;
+  logic                                        beat_user;
+  logic                                        beat_last;
+  logic        [     PIXEL_W-1:0]              beat_data;
 
   // port state
   state_e                                      state_r;
@@ -134,6 +162,7 @@ module vtnr_input
 
   // flow control
   logic                                        go;
+  logic                                        take;
   logic                                        accept;
   logic                                        write_pixel;
   logic                                        fill_pixel;
@@ -221,24 +250,99 @@ module vtnr_input
            && !(dec_beat_end && (dec_data_credit_r == CREDIT_W'(DEC_DATA_DEPTH)))
            && !(dec_line_end && (dec_req_credit_r == CREDIT_W'(DEC_REQ_DEPTH)));
 
-  // TUSER reaches TREADY through one gate so that a start of frame is never
+  // TUSER reaches the take through one gate so that a start of frame is never
   // taken before its grant, whatever state the stage is in.
   always_comb begin
     case (state_r)
-      S_IDLE:  o_s_tready = i_enable && i_cfg_ready && !i_s_tuser;
-      S_FRAME: o_s_tready = go && (first_r || !i_s_tuser);
-      S_DROP:  o_s_tready = !i_s_tuser;
-      default: o_s_tready = 1'b0;
+      S_IDLE:  take = i_enable && i_cfg_ready && !beat_user;
+      S_FRAME: take = go && (first_r || !beat_user);
+      S_DROP:  take = !beat_user;
+      default: take = 1'b0;
     endcase
-    o_s_tready = o_s_tready && i_rst_n;
   end
 
-  assign accept       = i_s_tvalid && o_s_tready;
+  assign accept       = beat_valid && take;
   assign fill_pixel   = (state_r == S_FILL) && go;
   assign write_pixel  = ((state_r == S_FRAME) && accept) || fill_pixel;
-  assign pixel        = fill_pixel ? '0 : (i_s_tdata & frm_mask_r);
+  assign pixel        = fill_pixel ? '0 : (beat_data & frm_mask_r);
   assign frame_done   = write_pixel && line_end && last_line;
   assign advance_line = write_pixel && line_end;
+
+  // ===========================================================================
+  // Stream register slice
+  // ===========================================================================
+
+  always_comb begin
+    head_nxt        = head_r;
+    head_valid_nxt  = head_valid_r && !slice_pop;
+    spare_nxt       = spare_r;
+    spare_valid_nxt = spare_valid_r;
+
+    if (!head_valid_nxt && spare_valid_r) begin
+      head_nxt        = spare_r;
+      head_valid_nxt  = 1'b1;
+      spare_valid_nxt = 1'b0;
+    end
+
+    if (port_take) begin
+      if (!head_valid_nxt) begin
+        head_nxt       = port_beat;
+        head_valid_nxt = 1'b1;
+      end else begin
+        spare_nxt       = port_beat;
+        spare_valid_nxt = 1'b1;
+      end
+    end
+  end
+
+  // TREADY stays low behind a TUSER or TLAST beat until the stage has taken it,
+  // so the stage knows whether a frame has ended before the next beat enters.
+  // Between frames only a beat already seen without TUSER is taken, because a
+  // start of frame must stay at the port until its grant. A beat that is not
+  // taken is presented again unchanged, so the peek registers hold its TUSER.
+  assign port_ready_nxt = !spare_valid_nxt
+                       && !(head_valid_nxt && (head_nxt.user || head_nxt.last))
+                       && ((state_nxt inside {S_FRAME, S_DROP})
+                           || ((state_nxt == S_IDLE) && i_s_tvalid && !port_take && !i_s_tuser));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r  <= 1'b0;
+      spare_valid_r <= 1'b0;
+      port_ready_r  <= 1'b0;
+      peek_valid_r  <= 1'b0;
+      peek_user_r   <= 1'b0;
+    end else begin
+      head_valid_r  <= head_valid_nxt;
+      spare_valid_r <= spare_valid_nxt;
+      port_ready_r  <= port_ready_nxt;
+      peek_valid_r  <= i_s_tvalid && !port_take;
+      peek_user_r   <= i_s_tuser;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r  <= head_nxt;
+    spare_r <= spare_nxt;
+  end
+
+  assign port_beat.user = i_s_tuser;
+  assign port_beat.last = i_s_tlast;
+  assign port_beat.data = i_s_tdata;
+  assign port_take = i_s_tvalid && o_s_tready;
+  assign slice_pop = head_valid_r && take;
+
+  // ENABLE and the commit state gate TREADY directly between frames, because a
+  // registered copy would lag a register write by one cycle.
+  assign o_s_tready = port_ready_r && i_rst_n && ((state_r != S_IDLE) || (i_enable && i_cfg_ready));
+
+  assign beat_valid = head_valid_r;
+  assign beat_user = head_r.user;
+  assign beat_last = head_r.last;
+  assign beat_data = head_r.data;
+
+  // start of frame in the slice, or waiting at the port
+  assign sof_seen = head_valid_r ? head_r.user : (peek_valid_r && peek_user_r);
 
   // ===========================================================================
   // Port state machine
@@ -257,7 +361,7 @@ module vtnr_input
         if (accept && after_frame_r) begin
           extra_done_nxt = 1'b1;
         end
-        if (i_s_tvalid && i_s_tuser) begin
+        if (sof_seen) begin
           state_nxt = S_SOF;
         end
       end
@@ -281,20 +385,20 @@ module vtnr_input
 
       S_FRAME: begin
         if (accept) begin
-          if (line_end && !i_s_tlast) begin
+          if (line_end && !beat_last) begin
             // line longer than the width
             malformed_nxt = 1'b1;
             state_nxt     = S_DROP;
             drop_last_nxt = last_line;
           end else if (line_end && last_line) begin
             state_nxt = S_IDLE;
-          end else if (!line_end && i_s_tlast) begin
+          end else if (!line_end && beat_last) begin
             // line shorter than the width
             malformed_nxt  = 1'b1;
             state_nxt      = S_FILL;
             fill_frame_nxt = 1'b0;
           end
-        end else if (i_s_tvalid && i_s_tuser && !first_r) begin
+        end else if (beat_valid && beat_user && !first_r) begin
           // start of frame before the last line
           malformed_nxt  = 1'b1;
           state_nxt      = S_FILL;
@@ -313,9 +417,9 @@ module vtnr_input
       end
 
       S_DROP: begin
-        if (accept && i_s_tlast) begin
+        if (accept && beat_last) begin
           state_nxt = drop_last_r ? S_IDLE : S_FRAME;
-        end else if (i_s_tvalid && i_s_tuser) begin
+        end else if (beat_valid && beat_user) begin
           if (drop_last_r) begin
             state_nxt = S_IDLE;
           end else begin
@@ -608,7 +712,7 @@ module vtnr_input
     end else begin
       row_done_r        <= lb_pop && lb_head_row_end;
       frame_end_r       <= frame_done;
-      frame_malformed_r <= frame_done && (malformed_r || (state_r == S_FILL) || !i_s_tlast);
+      frame_malformed_r <= frame_done && (malformed_r || (state_r == S_FILL) || !beat_last);
       extra_lines_r     <= (state_r == S_IDLE) && accept && after_frame_r && !extra_done_r;
     end
   end
@@ -703,7 +807,23 @@ module vtnr_input
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof_grant |-> o_sof_req);
   a_sof_beat_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sof_req |-> i_s_tvalid && i_s_tuser);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sof_req |-> sof_seen);
+  a_port_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    peek_valid_r |-> i_s_tvalid && (i_s_tuser == peek_user_r));
+  a_idle_take_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_IDLE) && o_s_tready |-> peek_valid_r && !peek_user_r);
+  a_slice_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_take |-> !spare_valid_r);
+  a_slice_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> head_valid_r);
+  a_tready_between_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_IDLE) && !(i_enable && i_cfg_ready) |-> !o_s_tready);
+  a_tready_behind_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r && (head_r.user || head_r.last) |-> !o_s_tready);
 `endif
 
 endmodule

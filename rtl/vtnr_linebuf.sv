@@ -24,11 +24,12 @@ module vtnr_linebuf
   logic    [   PORT_W-1:0] last_r;
   logic                    taken;
   lb_req_t                 req;
+  logic                    ram_en_r;
+  lb_req_t                 ram_req_r;
   logic    [LB_ADDR_W-1:0] ram_addr;
   logic    [   WORD_W-1:0] ram_rdata;
   logic    [ LB_PORTS-1:0] read_stage1_r;
   logic    [ LB_PORTS-1:0] read_stage2_r;
-  logic    [   WORD_W-1:0] rsp_data_r;
 
   // ===========================================================================
   // Round-robin arbiter
@@ -65,21 +66,42 @@ module vtnr_linebuf
   end
 
   // ===========================================================================
+  // Request register
+  // ===========================================================================
+
+  // The granted request is registered before the RAM so that the arbiter and
+  // the request mux have a cycle apart from the tree to the macros. The RAM
+  // output then goes straight to the ports to keep LB_RD_LATENCY at 2.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_en_r <= 1'b0;
+    end else begin
+      ram_en_r <= taken;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (taken) begin
+      ram_req_r <= req;
+    end
+  end
+
+  // ===========================================================================
   // Line RAM
   // ===========================================================================
 
   // LB_WORDS is a power of two, so line and word concatenate to the address.
-  assign ram_addr = {req.line, req.word};
+  assign ram_addr = {ram_req_r.line, ram_req_r.word};
 
   vtnr_ram_sp #(
       .DEPTH(LB_DEPTH),
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_en   (taken),
-      .i_we   (req.write),
+      .i_en   (ram_en_r),
+      .i_we   (ram_req_r.write),
       .i_addr (ram_addr),
-      .i_wdata(req.wdata),
+      .i_wdata(ram_req_r.wdata),
       .o_rdata(ram_rdata)
   );
 
@@ -97,14 +119,8 @@ module vtnr_linebuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (|read_stage1_r) begin
-      rsp_data_r <= ram_rdata;
-    end
-  end
-
   assign o_rsp_valid = read_stage2_r;
-  assign o_rsp_data  = rsp_data_r;
+  assign o_rsp_data  = ram_rdata;
 
   // ===========================================================================
   // Assertions
@@ -115,6 +131,9 @@ module vtnr_linebuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   a_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken |-> (32'(req.line) < LB_LINES));
+  a_ram_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_en_r |-> (ram_req_r.write == (read_stage1_r == '0)));
 
   for (genvar port = 0; port < LB_PORTS; port++) begin : g_port_check
     a_req_stable :
