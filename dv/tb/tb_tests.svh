@@ -369,7 +369,7 @@ function automatic vtnr_tb_cfg error_set();
   return set;
 endfunction
 
-// lines 32 to 47 of strip 1 of the frame stored in `slot`
+// sixteen lines of one strip of the frame stored in `slot`
 function automatic void strip_range(vtnr_tb_cfg set, int slot, int unsigned strip,
                                     int unsigned line, output longint unsigned low,
                                     output longint unsigned high);
@@ -454,8 +454,7 @@ task automatic test_size_change();
   commit_set(cfg);
   send_frames(scene, 3);
   wait_queued_below(cfg.width * cfg.height / 2);
-  if (u_mem.reads_outstanding() == 0)
-    vtnr_tb_log::info("no read was outstanding when the new size was committed");
+  wait_reads_in_flight();
   commit_set(second);
   scene = new_scene(second, SCENE_SMOOTH);
   send_frames(scene, 3);
@@ -470,8 +469,7 @@ task automatic test_flush();
   commit_set(cfg);
   send_frames(scene, 3);
   wait_queued_below(cfg.width * cfg.height / 2);
-  if (u_mem.reads_outstanding() == 0)
-    vtnr_tb_log::info("no read was outstanding when the flush was written");
+  wait_reads_in_flight();
   apb.write(REG_CTRL, CTRL_ENABLE | CTRL_FLUSH);
   apb.check(REG_STATE, 32'h4, 32'h4, "FLUSH pending");
   apb.check(REG_CTRL, 32'h5, 32'h7, "CTRL with FLUSH pending");
@@ -583,7 +581,9 @@ task automatic test_reset_midtraffic();
   int unsigned beats;
 
   reset_block(10);
-  cfg   = small_set();
+  cfg = small_set();
+  // at least one reference, so that reads are in flight at the reset
+  cfg.hist_depth = $urandom_range(2, 5);
   scene = new_scene(cfg, SCENE_SMOOTH);
   random_memory();
   source.gap_percent = 10;
@@ -592,11 +592,7 @@ task automatic test_reset_midtraffic();
   beats = send_frame(scene);
   void'(send_frame(scene));
   wait_queued_below(beats / 2 + cfg.width * cfg.height);
-  vtnr_tb_log::info($sformatf(
-                    "reset with %0d reads and %0d writes outstanding",
-                    u_mem.reads_outstanding(),
-                    u_mem.writes_outstanding()
-                    ));
+  wait_reads_in_flight();
   reset_block($urandom_range(1, 20));
 
   // recovery with a new set

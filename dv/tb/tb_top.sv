@@ -209,7 +209,7 @@ module tb_top;
   string                   perf_label = "";
 
   `include "tb_checks.svh"
-  `include "tb_helpers.svh"
+  `include "tb_tasks.svh"
   `include "tb_tests.svh"
 
   // ===========================================================================
@@ -227,6 +227,8 @@ module tb_top;
     vtnr_tb_log::verbose   = $test$plusargs("verbose");
 
     model                  = new();
+    // the statistics unit is part of this build, the estimators are not
+    model.stats_present    = 1'b1;
     apb                    = new(apb_if);
     source                 = new(s_if);
     scoreboard             = new();

@@ -58,6 +58,9 @@ class vtnr_apb_driver;
   // next edge, so that it can share a cycle with a reset release.
   task transfer(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
                 output logic [31:0] rdata, output logic slverr, input bit align = 1'b1);
+    bit    bad;
+    string kind;
+
     bus.get(1);
     if (align) @(posedge vif.clk);
     vif.psel    <= 1'b1;
@@ -76,17 +79,12 @@ class vtnr_apb_driver;
     accesses++;
     bus.put(1);
 
-    if (slverr !== expect_error(addr, write))
+    bad  = expect_error(addr, write);
+    kind = direction(write);
+    if (slverr !== bad)
       vtnr_tb_log::error($sformatf(
-                         "APB %s 0x%03h: PSLVERR expected %0d got %0b",
-                         direction(write),
-                         addr,
-                         expect_error(
-                             addr, write
-                         ),
-                         slverr
-                         ));
-    if (!write && expect_error(addr, 1'b0) && rdata !== 32'h0)
+                         "APB %s 0x%03h: PSLVERR expected %0b got %0b", kind, addr, bad, slverr));
+    if (!write && bad && rdata !== 32'h0)
       vtnr_tb_log::error($sformatf(
                          "APB read of unmapped 0x%03h returned 0x%08h, expected 0", addr, rdata));
   endtask

@@ -93,11 +93,11 @@ class vtnr_perf_monitor;
                label, sof_cycles.size(), skip_frames);
       failures++;
     end else begin
-      bit ok = !judge || period_max <= period_limit;
+      bit    ok = !judge || period_max <= period_limit;
+      string verdict = vtnr_tb_log::verdict(judge, ok);
       $display(
           "RESULT throughput %s %.3f cycles/pixel worst, %.3f mean, over %0d periods, limit %.2f %s",
-          label, period_max, period_sum / periods, periods, period_limit,
-          vtnr_tb_log::verdict(judge, ok));
+          label, period_max, period_sum / periods, periods, period_limit, verdict);
       if (!ok) failures++;
     end
 
@@ -107,8 +107,7 @@ class vtnr_perf_monitor;
     end else begin
       bit ok = !judge || latency_max <= latency_limit();
       $display("RESULT latency %s %0d cycles worst over %0d lines, limit %0d %s", label,
-               latency_max, latency_lines, latency_limit(),
-               vtnr_tb_log::verdict(judge, ok));
+               latency_max, latency_lines, latency_limit(), vtnr_tb_log::verdict(judge, ok));
       if (!ok) failures++;
     end
 

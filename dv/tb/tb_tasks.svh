@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_helpers.svh : reset, programming, traffic and end-of-run checks
+// tb_tasks.svh : reset, programming, traffic and end-of-run checks
 // =============================================================================
 
 // ===========================================================================
@@ -87,12 +87,12 @@ endtask
 // Waits until the source is idle, every frame begun has started at the
 // output, neither stream has moved for `idle` cycles and the memory has
 // answered every burst.
-task automatic wait_quiet(int unsigned idle = 4000, int unsigned limit = 2000000);
+task automatic wait_quiet(int unsigned idle = 4000, int unsigned limit = 500000);
   int unsigned waited = 0;
   while (waited < limit) begin
     longint unsigned last = (sink.last_beat_cycle > monitor.last_beat_cycle) ?
           sink.last_beat_cycle : monitor.last_beat_cycle;
-    if (!source.busy() && monitor.frames_begun == sink.frames_started &&
+    if (!source.busy() && sink.frames_started >= monitor.frames_begun &&
           s_if.cycle - last >= idle && u_mem.reads_outstanding() == 0 &&
           u_mem.writes_outstanding() == 0)
       return;
@@ -100,6 +100,16 @@ task automatic wait_quiet(int unsigned idle = 4000, int unsigned limit = 2000000
     waited++;
   end
   vtnr_tb_log::error($sformatf("block did not become quiet within %0d cycles", limit));
+endtask
+
+// Waits up to `limit` cycles for a read burst to be outstanding.
+task automatic wait_reads_in_flight(int unsigned limit = 5000);
+  int unsigned reads;
+  int unsigned writes;
+  for (int unsigned i = 0; i < limit && u_mem.reads_outstanding() == 0; i++) @(posedge clk);
+  reads  = u_mem.reads_outstanding();
+  writes = u_mem.writes_outstanding();
+  vtnr_tb_log::info($sformatf("%0d reads and %0d writes outstanding", reads, writes));
 endtask
 
 // memory timing of ordinary runs
