@@ -12,6 +12,7 @@ SEED    ?= 1
 include tools/flow.mk
 include tools/synth.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean
 
