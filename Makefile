@@ -13,6 +13,7 @@ include tools/flow.mk
 include tools/synth.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean
 
