@@ -20,6 +20,7 @@ rtl/vtnr_dma_wr.sv
 rtl/vtnr_dma.sv
 rtl/vtnr_input_bsum.sv
 rtl/vtnr_input_dec.sv
+rtl/vtnr_input_slice.sv
 rtl/vtnr_input.sv
 rtl/vtnr_linebuf.sv
 rtl/vtnr_writeout.sv

@@ -72,32 +72,11 @@ module vtnr_input
     S_DROP
   } state_e;
 
-  typedef struct packed {
-    logic               user;
-    logic               last;
-    logic [PIXEL_W-1:0] data;
-  } beat_t;
-
   // ===========================================================================
   // Declarations
   // ===========================================================================
 
-  // register slice
-  beat_t                                       port_beat;
-  logic                                        port_take;
-  beat_t                                       head_r;
-  beat_t                                       head_nxt;
-  logic                                        head_valid_r;
-  logic                                        head_valid_nxt;
-  beat_t                                       spare_r;
-  beat_t                                       spare_nxt;
-  logic                                        spare_valid_r;
-  logic                                        spare_valid_nxt;
-  logic                                        slice_pop;
-  logic                                        port_ready_r;
-  logic                                        port_ready_nxt;
-  logic                                        peek_valid_r;
-  logic                                        peek_user_r;
+  // slice head
   logic                                        sof_seen;
   logic                                        beat_valid;
   logic                                        beat_user;
@@ -272,77 +251,25 @@ module vtnr_input
   // Stream register slice
   // ===========================================================================
 
-  always_comb begin
-    head_nxt        = head_r;
-    head_valid_nxt  = head_valid_r && !slice_pop;
-    spare_nxt       = spare_r;
-    spare_valid_nxt = spare_valid_r;
-
-    if (!head_valid_nxt && spare_valid_r) begin
-      head_nxt        = spare_r;
-      head_valid_nxt  = 1'b1;
-      spare_valid_nxt = 1'b0;
-    end
-
-    if (port_take) begin
-      if (!head_valid_nxt) begin
-        head_nxt       = port_beat;
-        head_valid_nxt = 1'b1;
-      end else begin
-        spare_nxt       = port_beat;
-        spare_valid_nxt = 1'b1;
-      end
-    end
-  end
-
-  // TREADY stays low behind a TUSER or TLAST beat until the stage has taken it,
-  // so the stage knows whether a frame has ended before the next beat enters.
-  // Between frames only a beat already seen without TUSER is taken, because a
-  // start of frame must stay at the port until its grant. A beat that is not
-  // taken is presented again unchanged, so the peek registers hold its TUSER.
-  assign port_ready_nxt = !spare_valid_nxt
-                       && !(head_valid_nxt && (head_nxt.user || head_nxt.last))
-                       && ((state_nxt inside {S_FRAME, S_DROP})
-                           || ((state_nxt == S_IDLE) && i_s_tvalid && !port_take && !i_s_tuser));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_valid_r  <= 1'b0;
-      spare_valid_r <= 1'b0;
-      port_ready_r  <= 1'b0;
-      peek_valid_r  <= 1'b0;
-      peek_user_r   <= 1'b0;
-    end else begin
-      head_valid_r  <= head_valid_nxt;
-      spare_valid_r <= spare_valid_nxt;
-      port_ready_r  <= port_ready_nxt;
-      peek_valid_r  <= i_s_tvalid && !port_take;
-      peek_user_r   <= i_s_tuser;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    head_r  <= head_nxt;
-    spare_r <= spare_nxt;
-  end
-
-  assign port_beat.user = i_s_tuser;
-  assign port_beat.last = i_s_tlast;
-  assign port_beat.data = i_s_tdata;
-  assign port_take = i_s_tvalid && o_s_tready;
-  assign slice_pop = head_valid_r && take;
-
-  // ENABLE and the commit state gate TREADY directly between frames, because a
-  // registered copy would lag a register write by one cycle.
-  assign o_s_tready = port_ready_r && i_rst_n && ((state_r != S_IDLE) || (i_enable && i_cfg_ready));
-
-  assign beat_valid = head_valid_r;
-  assign beat_user = head_r.user;
-  assign beat_last = head_r.last;
-  assign beat_data = head_r.data;
-
-  // start of frame in the slice, or waiting at the port
-  assign sof_seen = head_valid_r ? head_r.user : (peek_valid_r && peek_user_r);
+  vtnr_input_slice u_slice (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_s_tvalid(i_s_tvalid),
+      .o_s_tready(o_s_tready),
+      .i_s_tdata (i_s_tdata),
+      .i_s_tuser (i_s_tuser),
+      .i_s_tlast (i_s_tlast),
+      .i_idle    (state_r == S_IDLE),
+      .i_start_ok(i_enable && i_cfg_ready),
+      .i_idle_nxt(state_nxt == S_IDLE),
+      .i_open_nxt(state_nxt inside {S_FRAME, S_DROP}),
+      .o_valid   (beat_valid),
+      .i_take    (take),
+      .o_user    (beat_user),
+      .o_last    (beat_last),
+      .o_data    (beat_data),
+      .o_sof_seen(sof_seen)
+  );
 
   // ===========================================================================
   // Port state machine
@@ -808,22 +735,9 @@ module vtnr_input
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof_grant |-> o_sof_req);
   a_sof_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sof_req |-> sof_seen);
-  a_port_beat_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    peek_valid_r |-> i_s_tvalid && (i_s_tuser == peek_user_r));
-  a_idle_take_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_IDLE) && o_s_tready |-> peek_valid_r && !peek_user_r);
-  a_slice_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_take |-> !spare_valid_r);
-  a_slice_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> head_valid_r);
   a_tready_between_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_IDLE) && !(i_enable && i_cfg_ready) |-> !o_s_tready);
-  a_tready_behind_marker :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_valid_r && (head_r.user || head_r.last) |-> !o_s_tready);
 `endif
 
 endmodule
