@@ -60,7 +60,7 @@ TESTS = {
     "median": "median_seed2",
     "cache":  "cache_random_s1",
     "seq":    "seq_random_s31",
-    "regs":   "seq_random_s31",
+    "regs":   "top_registers",
 }
 TOP_TEST = "top_random_s11"
 
