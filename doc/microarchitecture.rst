@@ -30,8 +30,8 @@ Frame sequencer    vtnr_seq                  Contexts, slots, history list,
                                              commit counters, block scheduler
 AXI4 DMA           vtnr_dma                  Read and write engines, ID table,
                                              outstanding pool
-Input stage        vtnr_input                Frame-length checker, decimator,
-                                             block sums
+Input stage        vtnr_input,               Input slice, frame-length checker,
+                   vtnr_input_slice          decimator, block sums
 Line buffer        vtnr_linebuf              48 lines of SRAM, port arbiter
 History write-out  vtnr_writeout             Strip write-out, line release
 Field join         vtnr_field_join           Field items waiting for their
@@ -139,7 +139,8 @@ accepted or filled, with ``o_frame_malformed`` set when the frame broke a rule
 of the specification's section 9.1. It pulses ``o_extra_lines`` once when
 beats arrive after a complete frame and before the next start of frame.
 
-The video input passes through a two-beat register slice in the input stage.
+The video input passes through a two-beat register slice (vtnr_input_slice) in
+the input stage.
 ``o_s_axis_tready`` is driven by a flip-flop and is gated only by the reset
 and, between frames, by ENABLE and the commit state. TREADY is held low behind
 a beat with TUSER or TLAST until the stage has consumed it, so the stage always
