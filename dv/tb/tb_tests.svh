@@ -819,6 +819,538 @@ task automatic test_throughput();
 endtask
 
 // ===========================================================================
+// New slot bases in mid-run
+// ===========================================================================
+
+bit base_switched = 1'b0;
+int unsigned old_range_hits = 0;
+int unsigned start_held_cycles = 0;
+
+function automatic bit hits_old_slots(vtnr_tb_cfg old_set, longint unsigned addr, int unsigned len);
+  vtnr_tb_geom     geom = new(old_set.width, old_set.height, old_set.block16);
+  longint unsigned span = longint'(geom.slot_pages) * 4096;
+  longint unsigned last = addr + (longint'(len) + 1) * 32;
+  foreach (old_set.slot_base[s])
+  if (addr < old_set.slot_base[s] + span && last > old_set.slot_base[s]) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Runs from the commit of the new bases to the end of the test. AXI fields
+// are sampled at the edge, the memory counters one step after it, so that a
+// response completed at the accepting edge counts as answered.
+task automatic watch_base_change(vtnr_tb_cfg old_set, int unsigned frames_before);
+  int unsigned pixels = old_set.width * old_set.height;
+  forever begin
+    bit              start;
+    bit              read_taken;
+    bit              write_taken;
+    longint unsigned read_addr;
+    longint unsigned write_addr;
+    int unsigned     read_len;
+    int unsigned     write_len;
+
+    @(posedge clk);
+    if (rst_n !== 1'b1) continue;
+    start = !base_switched && s_if.tvalid === 1'b1 && s_if.tready === 1'b1 && s_if.tuser === 1'b1;
+    if (!base_switched && s_if.tvalid === 1'b1 && s_if.tready !== 1'b1 && s_if.tuser === 1'b1 &&
+        u_mem.reads_outstanding() + u_mem.writes_outstanding() != 0)
+      start_held_cycles++;
+    read_taken = arvalid === 1'b1 && arready === 1'b1;
+    write_taken = awvalid === 1'b1 && awready === 1'b1;
+    read_addr = longint'(araddr);
+    write_addr = longint'(awaddr);
+    read_len = int'(arlen);
+    write_len = int'(awlen);
+
+    if (start) begin
+      int unsigned reads;
+      int unsigned writes;
+      #1;
+      base_switched = 1'b1;
+      reads = u_mem.reads_outstanding();
+      writes = u_mem.writes_outstanding();
+      vtnr_tb_log::info($sformatf(
+                        "first start of frame on the new bases at cycle %0d, %0d reads and %0d writes outstanding, %0d pixels output",
+                        s_if.cycle,
+                        reads,
+                        writes,
+                        sink.pixels_out
+                        ));
+      if (reads != 0 || writes != 0)
+        vtnr_tb_log::error($sformatf(
+                           "config %s: frame %0d started on new slot bases with %0d reads and %0d writes of the old bases outstanding",
+                           old_set.describe(),
+                           frames_before,
+                           reads,
+                           writes
+                           ));
+      if (sink.pixels_out < longint'(frames_before) * pixels)
+        vtnr_tb_log::error($sformatf(
+                           "config %s: frame %0d started on new slot bases with %0d of the %0d pixels of earlier frames sent",
+                           old_set.describe(),
+                           frames_before,
+                           sink.pixels_out,
+                           frames_before * pixels
+                           ));
+      if (monitor.frames_begun != frames_before + 1)
+        vtnr_tb_log::error($sformatf(
+                           "the first start of frame after the commit is frame %0d, expected %0d",
+                           monitor.frames_begun - 1,
+                           frames_before
+                           ));
+      if (model.history_length() != 0)
+        vtnr_tb_log::error(
+            $sformatf("model holds %0d history frames after the base change", model.history_length()
+            ));
+    end
+
+    if (base_switched) begin
+      if (read_taken && hits_old_slots(old_set, read_addr, read_len)) begin
+        if (old_range_hits == 0)
+          vtnr_tb_log::error($sformatf(
+                             "config %s: read burst 0x%010h length %0d in an old slot after the new bases took effect",
+                             old_set.describe(),
+                             read_addr,
+                             read_len + 1
+                             ));
+        old_range_hits++;
+      end
+      if (write_taken && hits_old_slots(old_set, write_addr, write_len)) begin
+        if (old_range_hits == 0)
+          vtnr_tb_log::error($sformatf(
+                             "config %s: write burst 0x%010h length %0d in an old slot after the new bases took effect",
+                             old_set.describe(),
+                             write_addr,
+                             write_len + 1
+                             ));
+        old_range_hits++;
+      end
+    end
+  end
+endtask
+
+task automatic test_base_change();
+  vtnr_tb_cfg  moved;
+  int unsigned beats;
+  int unsigned frames_before;
+  int unsigned reads;
+
+  reset_block(10);
+  cfg = new();
+  if (!cfg.randomize() with {
+        size_kind == SIZE_SMALL;
+        width <= 128;
+        height <= 96;
+        hist_depth == 5;
+      })
+    vtnr_tb_log::error("register set randomization failed");
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  u_mem.set_read_latency(200);
+  u_mem.set_ready_percent(70, 70, 70);
+  u_mem.set_resp_gap_percent(10, 10);
+  u_mem.set_reorder(1'b1);
+  commit_set(cfg);
+
+  // history full from frame 4, new bases committed in mid-frame 5
+  send_frames(scene, 5);
+  beats = send_frame(scene);
+  wait_queued_below(beats / 2);
+  wait_reads_in_flight();
+  moved      = cfg.copy();
+  moved.area = 1;
+  moved.place_slots();
+  frames_before = monitor.frames_begun;
+  reads = u_mem.reads_outstanding();
+  if (reads == 0) vtnr_tb_log::error("no read in flight when the new slot bases were written");
+  fork
+    watch_base_change(cfg, frames_before);
+  join_none
+  commit_set(moved);
+
+  send_frames(scene, 5);
+  wait_source_idle();
+  if (!base_switched) vtnr_tb_log::error("no start of frame was accepted on the new slot bases");
+  vtnr_tb_log::info($sformatf(
+                    "start of frame held for %0d cycles with bursts outstanding, %0d bursts addressed the old slots after the change",
+                    start_held_cycles,
+                    old_range_hits
+                    ));
+  cfg = moved;
+endtask
+
+// ===========================================================================
+// Outcome independent of memory timing
+// ===========================================================================
+
+// The slots are cleared between the two passes so that the second pass
+// starts from the same memory content as the first.
+function automatic void clear_slots(vtnr_tb_cfg set);
+  vtnr_tb_geom geom = new(set.width, set.height, set.block16);
+  foreach (set.slot_base[s])
+  for (int unsigned w = 0; w < geom.slot_pages * 128; w++)
+  u_mem.write_word(set.slot_base[s] + longint'(w) * 32, '0);
+endfunction
+
+function automatic string slot_region(vtnr_tb_geom geom, longint unsigned offset);
+  if (offset < longint'(geom.frame_pages) * 4096) return "frame region";
+  if (offset < longint'(geom.frame_pages + geom.dec_pages) * 4096) return "decimated region";
+  return "field region";
+endfunction
+
+task automatic drain_pass();
+  wait_source_idle();
+  monitor.end_of_input();
+  while (scoreboard.pending()) @(posedge clk);
+  wait_quiet();
+  monitor.pop_frames();
+  repeat (200) @(posedge clk);
+  check_dram_remaining();
+endtask
+
+task automatic test_timing_independence();
+  pix_array_t                       inputs         [$];
+  beat_t                            first_out      [$];
+  logic            [AXI_DATA_W-1:0] first_slots    [$];
+  logic            [          31:0] first_status;
+  logic            [          31:0] first_read_err;
+  longint unsigned                  low;
+  longint unsigned                  high;
+  vtnr_tb_geom                      geom;
+
+  reset_block(10);
+  cfg   = error_set();
+  geom  = new(cfg.width, cfg.height, cfg.block16);
+  scene = new_scene(cfg, SCENE_SPECKLE);
+  repeat (6) inputs.push_back(scene.next_frame());
+
+  // frames 2 to 5 read this strip of frame 1 as reference index 0 to 3
+  strip_range(cfg, 1, 1, 32, low, high);
+  u_mem.add_error_range(1'b0, low, high, 2'b10);
+  model.add_read_error(low, high, 2);
+  vtnr_tb_log::info($sformatf("reads of [0x%010h, 0x%010h) answer SLVERR", low, high));
+
+  for (int pass = 0; pass < 2; pass++) begin
+    logic [31:0] status;
+    logic [31:0] read_err;
+
+    if (pass == 0) begin
+      u_mem.set_read_latency(20);
+      u_mem.set_ready_percent(100, 100, 100);
+      u_mem.set_resp_gap_percent(0, 0);
+      u_mem.set_reorder(1'b0);
+    end else begin
+      reset_block(10);
+      clear_slots(cfg);
+      u_mem.set_read_latency(200);
+      u_mem.set_ready_percent(70, 70, 70);
+      u_mem.set_resp_gap_percent(30, 30);
+      u_mem.set_reorder(1'b1);
+    end
+    vtnr_tb_log::info($sformatf("pass %0d", pass));
+    sink.kept.delete();
+    sink.keep = 1'b1;
+    apb.write(REG_IRQ_ENABLE, 32'h1 << EV_READ_ERR);
+    commit_set(cfg);
+    foreach (inputs[f]) begin
+      int where;
+      source.push(vtnr_scene::build(inputs[f], cfg.width, cfg.height, SHAPE_NORMAL, where));
+    end
+    drain_pass();
+    sink.keep = 1'b0;
+
+    // registers against the model
+    apb.read(REG_STATUS, status);
+    apb.read(REG_READ_ERR, read_err);
+    begin
+      bit [6:0] required = scoreboard.events_seen;
+      bit [6:0] allowed = required | scoreboard.events_optional;
+      if ((status[6:0] & required) !== required || (status[6:0] & ~allowed) != 0)
+        vtnr_tb_log::error($sformatf(
+                           "pass %0d: STATUS 0x%02h, expected 0x%02h, optional 0x%02h",
+                           pass,
+                           status[6:0],
+                           required,
+                           scoreboard.events_optional
+                           ));
+    end
+    if (status[EV_READ_ERR] !== 1'b1)
+      vtnr_tb_log::error($sformatf("pass %0d: READ_ERR not set in STATUS", pass));
+
+    if (pass == 0) begin
+      first_out = sink.kept;
+      first_status = status;
+      first_read_err = read_err;
+      foreach (cfg.slot_base[s])
+      for (int unsigned w = 0; w < geom.slot_pages * 128; w++)
+      first_slots.push_back(u_mem.read_word(cfg.slot_base[s] + longint'(w) * 32));
+      continue;
+    end
+
+    // second pass against the first
+    if (status !== first_status)
+      vtnr_tb_log::error($sformatf(
+                         "config %s: STATUS 0x%08h with 20-cycle reads, 0x%08h with slow memory",
+                         cfg.describe(),
+                         first_status,
+                         status
+                         ));
+    if (read_err !== first_read_err)
+      vtnr_tb_log::error($sformatf(
+                         "config %s: READ_ERR 0x%08h with 20-cycle reads, 0x%08h with slow memory",
+                         cfg.describe(),
+                         first_read_err,
+                         read_err
+                         ));
+    if (sink.kept.size() != first_out.size())
+      vtnr_tb_log::error($sformatf(
+                         "config %s: %0d output pixels with 20-cycle reads, %0d with slow memory",
+                         cfg.describe(),
+                         first_out.size(),
+                         sink.kept.size()
+                         ));
+    foreach (first_out[i]) begin
+      if (i >= sink.kept.size()) break;
+      if (sink.kept[i] !== first_out[i]) begin
+        int unsigned pixels = cfg.width * cfg.height;
+        vtnr_tb_log::error($sformatf(
+                           "config %s: output differs between passes, frame %0d x=%0d y=%0d, 0x%04h/%0b/%0b with 20-cycle reads, 0x%04h/%0b/%0b with slow memory",
+                           cfg.describe(),
+                           i / pixels,
+                           (i % pixels) % cfg.width,
+                           (i % pixels) / cfg.width,
+                           first_out[i].data,
+                           first_out[i].user,
+                           first_out[i].last,
+                           sink.kept[i].data,
+                           sink.kept[i].user,
+                           sink.kept[i].last
+                           ));
+        break;
+      end
+    end
+    begin
+      int unsigned index = 0;
+      int unsigned wrong = 0;
+      foreach (cfg.slot_base[s])
+      for (int unsigned w = 0; w < geom.slot_pages * 128; w++) begin
+        longint unsigned addr = cfg.slot_base[s] + longint'(w) * 32;
+        logic [AXI_DATA_W-1:0] word = u_mem.read_word(addr);
+        if (word !== first_slots[index]) begin
+          if (wrong == 0)
+            vtnr_tb_log::error($sformatf(
+                               "config %s: slot %0d %s at 0x%010h differs between passes, 0x%064h with 20-cycle reads, 0x%064h with slow memory",
+                               cfg.describe(),
+                               s,
+                               slot_region(
+                                   geom, longint'(w) * 32
+                               ),
+                               addr,
+                               first_slots[index],
+                               word
+                               ));
+          wrong++;
+        end
+        index++;
+      end
+      if (wrong > 1) vtnr_tb_log::error($sformatf("%0d slot words differ between passes", wrong));
+    end
+    vtnr_tb_log::info($sformatf(
+                      "passes compared: %0d output pixels, %0d slot words, STATUS 0x%02h, READ_ERR 0x%08h",
+                      first_out.size(),
+                      first_slots.size(),
+                      status[6:0],
+                      read_err
+                      ));
+  end
+  status_must_set[EV_READ_ERR] = 1'b1;
+endtask
+
+// ===========================================================================
+// Speckle reduction on the static phantom
+// ===========================================================================
+
+// Echo regions of dv/scripts/make_phantoms.py (region_levels, no offset):
+// 1 is the bright disc centred at (0.35 W, 0.45 H) with radius 0.2 min(W, H),
+// 2 is the dark box 0.6 W < x < 0.9 W, 0.55 H < y < 0.85 H, which is drawn
+// over the disc, and 0 is the background.
+function automatic int phantom_region(int x, int y, int width, int height);
+  real dx = real'(x) - width * 0.35;
+  real dy = real'(y) - height * 0.45;
+  real radius = ((width < height) ? width : height) * 0.2;
+  if (x > width * 0.6 && x < width * 0.9 && y > height * 0.55 && y < height * 0.85) return 2;
+  if (dx * dx + dy * dy < radius * radius) return 1;
+  return 0;
+endfunction
+
+// Reads a phantom file: two comment lines, then one hex sample per line.
+function automatic bit load_phantom(string path, output int width, output int height,
+                                    output int frames, output int depth,
+                                    output pix_array_t images[$]);
+  int    fd = $fopen(path, "r");
+  string line;
+  int    number = 0;
+  int    samples = 0;
+  int    pixels;
+
+  images.delete();
+  if (fd == 0) begin
+    vtnr_tb_log::error($sformatf("cannot open %s", path));
+    return 1'b0;
+  end
+  void'($fgets(line, fd));
+  void'($fgets(line, fd));
+  if ($sscanf(
+          line, "// width %d height %d frames %d depth %d", width, height, frames, depth
+      ) != 4) begin
+    vtnr_tb_log::error($sformatf("%s: no size line", path));
+    $fclose(fd);
+    return 1'b0;
+  end
+  pixels = width * height;
+  number = 2;
+  while ($fgets(
+      line, fd
+  ) > 0) begin
+    int value;
+    number++;
+    if ($sscanf(line, "%h", value) != 1 || samples >= frames * pixels) begin
+      vtnr_tb_log::error($sformatf("%s line %0d not parsed: %s", path, number, line));
+      $fclose(fd);
+      return 1'b0;
+    end
+    if (samples % pixels == 0) begin
+      pix_array_t image = new[pixels];
+      images.push_back(image);
+    end
+    images[samples/pixels][samples%pixels] = shortint'(value);
+    samples++;
+  end
+  $fclose(fd);
+  if (samples != frames * pixels) begin
+    vtnr_tb_log::error($sformatf(
+                       "%s holds %0d samples, %0d expected", path, samples, frames * pixels));
+    return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Mean over the frames of the spatial standard deviation in each region.
+function automatic void region_deviation(pix_array_t images[$], int first, int last, int width,
+                                         int height, int unsigned mask, output real deviation[3]);
+  foreach (deviation[r]) deviation[r] = 0.0;
+  for (int f = first; f <= last; f++) begin
+    real sum[3];
+    real square[3];
+    int count[3];
+    foreach (sum[r]) begin
+      sum[r]    = 0.0;
+      square[r] = 0.0;
+      count[r]  = 0;
+    end
+    for (int y = 0; y < height; y++)
+    for (int x = 0; x < width; x++) begin
+      int  region = phantom_region(x, y, width, height);
+      real value = real'(images[f][y*width+x] & mask);
+      sum[region] += value;
+      square[region] += value * value;
+      count[region]++;
+    end
+    foreach (sum[r]) begin
+      real mean = sum[r] / count[r];
+      deviation[r] += $sqrt(square[r] / count[r] - mean * mean) / (last - first + 1);
+    end
+  end
+endfunction
+
+task automatic test_speckle_static();
+  string       path = "dv/tests/cases/speckle_static.hex";
+  string       names                                      [3] = '{"background", "disc", "box"};
+  pix_array_t  images                                     [$];
+  int          width;
+  int          height;
+  int          frames;
+  int          depth;
+  int unsigned mask;
+
+  reset_block(10);
+  if (!load_phantom(path, width, height, frames, depth, images)) return;
+  if (frames < 6 || !(depth inside {8, 10, 12, 16})) begin
+    vtnr_tb_log::error($sformatf("%s: %0d frames of depth %0d cannot be judged", path, frames, depth
+                       ));
+    return;
+  end
+  mask = (depth == 16) ? 32'hFFFF : (32'h1 << depth) - 1;
+  vtnr_tb_log::info($sformatf(
+                    "%s: %0dx%0d, %0d frames, depth %0d", path, width, height, frames, depth));
+  sink.kept.delete();
+  sink.keep = 1'b1;
+
+  for (int pass = 0; pass < 2; pass++) begin
+    vtnr_tb_cfg set = new();
+    if (!set.randomize() with {
+          size_kind == SIZE_SMALL;
+          block16 == (pass == 0);
+          hist_depth == 5;
+          weight == 256;
+          excl_mult == 48;
+          cut_fraction == 128;
+          penalty == 0;
+        })
+      vtnr_tb_log::error("register set randomization failed");
+    set.width = width;
+    set.height = height;
+    set.depth_code = (depth == 8) ? 0 : (depth == 10) ? 1 : (depth == 12) ? 2 : 3;
+    set.place_slots();
+    cfg = set;
+    wait_source_idle();
+    commit_set(set);
+    foreach (images[f]) begin
+      int where;
+      source.push(vtnr_scene::build(images[f], width, height, SHAPE_NORMAL, where));
+    end
+  end
+
+  wait_source_idle();
+  monitor.end_of_input();
+  while (sink.kept.size() < 2 * frames * width * height) @(posedge clk);
+  sink.keep = 1'b0;
+
+  // frames from the fifth on have four references
+  for (int pass = 0; pass < 2; pass++) begin
+    pix_array_t outputs         [$];
+    real        input_deviation [3];
+    real        output_deviation[3];
+    real        ratio;
+    real        worst = 0.0;
+    for (int f = 0; f < frames; f++) begin
+      pix_array_t image = new[width * height];
+      foreach (image[i]) image[i] = sink.kept[(pass*frames+f)*width*height+i].data;
+      outputs.push_back(image);
+    end
+    region_deviation(images, 4, frames - 1, width, height, mask, input_deviation);
+    region_deviation(outputs, 4, frames - 1, width, height, mask, output_deviation);
+    foreach (input_deviation[r]) begin
+      ratio = (output_deviation[r] > 0.0) ? input_deviation[r] / output_deviation[r] : 0.0;
+      vtnr_tb_log::info($sformatf(
+                        "block %0d, %s: deviation %.2f in, %.2f out, ratio %.3f",
+                        pass == 0 ? 16 : 8,
+                        names[r],
+                        input_deviation[r],
+                        output_deviation[r],
+                        ratio
+                        ));
+      if (r == 0 || ratio < worst) worst = ratio;
+    end
+    $display(
+        "RESULT speckle_static %.3f limit 1.6 %s (block %0d, smallest ratio of the three regions, frames 4 to %0d, zero-motion case only, the moving case needs the estimators)",
+        worst, vtnr_tb_log::verdict(1'b1, worst >= 1.6), pass == 0 ? 16 : 8, frames - 1);
+    if (worst < 1.6)
+      vtnr_tb_log::error(
+          $sformatf("speckle reduction %.3f at block %0d below 1.6", worst, pass == 0 ? 16 : 8));
+  end
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -855,6 +1387,9 @@ task automatic run_test(string name);
     "registers":                     test_registers();
     "irq":                           test_irq();
     "throughput":                    test_throughput();
+    "base_change":                   test_base_change();
+    "timing_independence":           test_timing_independence();
+    "speckle_static":                test_speckle_static();
     default: begin
       vtnr_tb_log::error($sformatf("unknown test %s", name));
       $display("TEST FAILED %0d errors", vtnr_tb_log::errors);

@@ -8,13 +8,17 @@ class vtnr_stream_sink;
   vtnr_scoreboard      scoreboard;
   vtnr_perf_monitor    perf;
 
-  int unsigned         ready_percent   = 100;
-  bit                  hold            = 1'b0;
-  longint unsigned     pixels_out      = 0;
-  int unsigned         frames_started  = 0;
-  longint unsigned     last_beat_cycle = 0;
+  int unsigned         ready_percent       = 100;
+  bit                  hold                = 1'b0;
+  longint unsigned     pixels_out          = 0;
+  int unsigned         frames_started      = 0;
+  longint unsigned     last_beat_cycle     = 0;
 
-  bit                  stalled         = 1'b0;
+  // accepted beats kept for analysis
+  bit                  keep                = 1'b0;
+  beat_t               kept           [$];
+
+  bit                  stalled             = 1'b0;
   beat_t               stalled_beat;
 
   function new(virtual vtnr_axis_if vif, vtnr_scoreboard scoreboard, vtnr_perf_monitor perf);
@@ -64,6 +68,7 @@ class vtnr_stream_sink;
           pixels_out++;
           last_beat_cycle = vif.cycle;
           if (beat.user) frames_started++;
+          if (keep) kept.push_back(beat);
           scoreboard.output_beat(beat);
           perf.output_beat(beat, vif.cycle);
         end
