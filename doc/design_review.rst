@@ -67,31 +67,32 @@ The table below lists the findings of the first review.
 
 The table below lists the cases of the second set.
 
-== =========================================== ======== ================================== ================================
+== =========================================== ======== ================================== ==================================
 #  Failing case                                Severity Change                             Cover
-== =========================================== ======== ================================== ================================
+== =========================================== ======== ================================== ==================================
 12 Enabled or reset while the source is in     critical While ENABLE is set and a commit   ``top_enable_midframe``,
    mid-frame, the block waited for a start of           is pending or active, beats that   ``top_malformed_mid_start``,
    frame that the source could never present.           arrive between frames without      ``top_reset_midtraffic_s40``,
                                                         TUSER are taken and dropped.       ``fs_reset_midtraffic``
-13 New slot bases neither flushed history nor  major    A base change is a flush cause,    ``seq_flush`` (base change and
-   protected buffers still in use.                      and its start of frame waits until its drain)
+13 New slot bases neither flushed history nor  major    A base change is a flush cause,    ``top_base_change``, ``seq_flush``
+   protected buffers still in use.                      and its start of frame waits until
                                                         every read and write of the old
                                                         bases is answered.
 14 A flushed slot could be given to a new      critical A frame holds its own slot until   ``seq_slow_ack``, ``seq_flush``,
-   frame while its own frame still wrote to    it.      its last write is answered, and    ``top_slow_write``, assertion in
-                                                        the slot is free only then.        ``vtnr_seq``
+   frame while its own frame still wrote to             its last write is answered, and    ``top_slow_write``, assertion in
+   it.                                                  the slot is free only then.        ``vtnr_seq``
 15 The filter path had no slack in its budget, major    Warp, median and blend run two     ``top_tput_*`` latency results,
    and a pixel count limit did not bound                pixels a clock, and the input      ``top_sink_hold``,
    latency when the pipeline ran slower.                limit is 15/8 of a block row plus  ``top_stall70``
                                                         2,048 pixels.
 16 After a read error the output depended on   major    A failed tile carries its poison,  ``top_read_error_decerr``,
    DRAM timing, and a t-1 error spoiled the             exclusion starts at the first      ``top_read_error_slverr``,
-   other references through v1.                         block in order whose source uses   ``cache_random_s1``,
+   other references through v1.                         block in order whose source uses   ``top_timing_independence``,
+                                                                                           ``cache_random_s1``,
                                                         it, and composition without v1 is  ``cache_late_fail_s7``. The v1
                                                         specified.                         rule needs the composer
 17 A write error removed a frame from the      major    A failed frame keeps its position  ``top_write_error_slverr``,
    list, so reference k no longer meant frame           in the list, so reference k always ``top_write_error_decerr``,
    t-k and composed vectors pointed at the              names frame t-k.                   ``seq_write_err``
    wrong frame.
-== =========================================== ======== ================================== ================================
+== =========================================== ======== ================================== ==================================

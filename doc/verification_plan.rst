@@ -113,7 +113,9 @@ line latency, on 512x512 and 2048x128 frames at both block sizes, with a
 70% of cycles. ``top_tput_stall_512x512_b16`` repeats the run with 70% random
 video stalls, where the period is reported and nothing may be lost.
 
-The speckle and motion targets need the estimators. The motion target counts
+``top_speckle_static`` measures the speckle reduction on the phantom with
+independent speckle per frame and no motion. The speckle target with
+whole-pixel motion and the motion target need the estimators. The motion target counts
 a block as textured when its mean absolute deviation ``DEV / B^2`` is at
 least ``8 x 2^(D-8)``, D being the depth in bits.
 
