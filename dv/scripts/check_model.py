@@ -57,6 +57,7 @@ class Checker:
 # =============================================================================
 
 def build():
+    OBJ.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
            "--top-module", "tb_model_check", "-f", "dv/model/tb_model_check.f",
