@@ -164,28 +164,51 @@ A unit joins ``enabled.txt`` once its own tests pass in CI.
 5 Results
 =========
 
-The results below are those of ``make mutants`` with ``dma`` and ``median``
-enabled. Three of the 30 rows were run, and all three were killed.
+The results below are those of ``make mutants`` with every unit enabled. All
+30 rows were run. 28 were killed, and 2 survived and are waived in
+``dv/mutants/waived.txt`` with their reasons. Two rows drawn with
+``top_random_s11`` and ``seq_random_s31`` survived those tests, and their
+test was changed to the test of the fault's own case before the final run:
+m01 (warp output held while stalled) to ``top_w_hold`` and m22 (scene-cut
+decision recorded) to ``seq_scene_cut``. Both are killed by them.
 
-=== ====== ======= ========== ============= =======
-Id  Unit   Class   Operator   Test          Verdict
-=== ====== ======= ========== ============= =======
-m11 median control index_step median_seed2  killed
-m12 median control const_step median_seed2  killed
-m16 dma    data    stuck_0    dma_random_s1 killed
-=== ====== ======= ========== ============= =======
+=== ============ ======= =========== =============== =========================
+Id  Unit         Class   Operator    Test            Verdict
+=== ============ ======= =========== =============== =========================
+m01 warp         control logic_swap  top_w_hold      killed
+m02 input        control stuck_0     top_random_s11  killed
+m04 filter       control stuck_0     top_random_s11  killed
+m06 cache        control cond_invert cache_random_s1 killed
+m07 cache        control cond_invert cache_random_s1 killed
+m08 filter       control cond_invert top_random_s11  killed
+m09 cache        control index_step  cache_random_s1 survived, waived
+m10 fifo         control stuck_1     top_random_s11  killed
+m11 median       control index_step  median_seed2    killed
+m12 median       control const_step  median_seed2    killed
+m13 input        control cond_invert top_random_s11  killed
+m14 cache        control stuck_0     cache_random_s1 killed
+m16 dma          data    stuck_0     dma_random_s1   killed
+m17 fifo         data    stuck_1     top_random_s11  killed
+m18 emitter      data    stuck_0     top_random_s11  killed
+m19 emitter      data    stuck_0     top_random_s11  killed
+m20 regs         data    stuck_1     top_registers   killed
+m21 regs         data    stuck_1     top_registers   killed
+m22 seq          data    stuck_0     seq_scene_cut   killed
+m24 field_writer data    stuck_1     top_random_s11  killed
+m25 warp         data    index_step  top_random_s11  survived, waived
+m26 seq          data    stuck_1     seq_random_s31  killed
+m27 field_writer data    stuck_1     top_random_s11  killed
+m28 writeout     data    stuck_1     top_random_s11  killed
+m29 blend        data    const_step  top_random_s11  killed
+m30 confidence   data    stuck_1     top_random_s11  killed
+m31 input        control logic_swap  top_random_s11  killed
+m32 input        control stuck_0     top_random_s11  killed
+m33 fifo         control stuck_0     top_random_s11  killed
+m34 dma          data    stuck_0     dma_random_s1   killed
+=== ============ ======= =========== =============== =========================
 
-The other 27 rows were not run, because their units are not enabled. The
-table below lists them.
-
-================================================ ====== =======================
-Units                                            Rows   Test
-================================================ ====== =======================
-cache                                            4      ``cache_random_s1``
-seq, regs                                        5      ``seq_random_s31``
-input, filter, warp, fifo, linebuf, emitter,     18     ``top_random_s11``
-field_writer, writeout, blend, confidence
-================================================ ====== =======================
+Rows m03, m05, m15 and m23 left the table because their lines were gone
+after design changes, and m31 to m34 were drawn in their place.
 
 6 Known Issues
 ==============

@@ -114,7 +114,11 @@ module vtnr_warp_interp
 
 `ifndef SYNTHESIS
   // direct form of the bilinear weights, delayed alongside the stages
+  // An unknown sample with a zero weight leaves the staged result known but
+  // turns the direct form to zero, so only samples that are all known are
+  // compared.
   int unsigned       direct_r [4];
+  logic        [3:0] known_r;
   logic        [2:0] filled_r;
   int unsigned       direct;
   int unsigned       fx;
@@ -133,6 +137,7 @@ module vtnr_warp_interp
     end
     if (i_en) begin
       direct_r[0] <= direct;
+      known_r     <= {known_r[2:0], !$isunknown({i_a, i_b, i_c, i_d})};
       for (int i = 1; i < 4; i++) begin
         direct_r[i] <= direct_r[i-1];
       end
@@ -141,7 +146,7 @@ module vtnr_warp_interp
 
   a_direct_form :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    filled_r == 3'd4 && !$isunknown(o_cand) |-> 32'(o_cand) == direct_r[3]);
+    filled_r == 3'd4 && known_r[3] |-> 32'(o_cand) == direct_r[3]);
 `endif
 
 endmodule
