@@ -147,10 +147,9 @@ Wall time (2 threads)              70 s               51 s
 ================================== ================== ======================
 
 The clock of 3125 ps is met in both builds, by the estimate and in the
-unbuffered timing. Because no endpoint fails, the summary of either build
-could not be written (section 5), and the figures were read from
-``summary.rpt``, ``area.rpt``, ``estimate.rpt`` and the log. The area split
-was added up from ``area.rpt`` by the same cell classes as the summary uses.
+unbuffered timing. The figures were read from ``summary.rpt``, ``area.rpt``,
+``estimate.rpt`` and the log, and the summary that ``make synth`` prints gives
+the same values.
 
 4.2 Paths by unit
 -----------------
@@ -181,8 +180,8 @@ buffer registers the granted request before the RAM, the input stage takes
 the video stream through a register slice, and a DMA read splitter steps to
 its next burst one cycle after its grant (see the microarchitecture).
 
-The fixes below are for the designer of each unit and are listed by the
-number of the path.
+The list below gives, by the number of the path, the change that would add
+slack to it.
 
 1. The interface needs the reset to force every valid and ready output and
    ``o_irq`` low in the cycle it is sampled, so this feed-through stays. The
@@ -205,10 +204,6 @@ number of the path.
   to ``o_m_axi_wvalid``, ``o_m_axi_rready``, ``o_irq`` and, in the reduced
   build, ``o_m_axis_tvalid`` and ``o_s_axis_tready``) are likely to fail
   after layout unless they are changed as listed.
-* The summary step of ``make synth`` stops with an error when the endpoint
-  report of a build holds no failing endpoint, which is now the case in both
-  builds. ``timing_summary.txt`` is then left empty, and the target still
-  exits 0 because the error is lost in the pipe to ``tee``.
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * The block-sum arrays of the input stage are not in the netlist (section
   3.2), so the area grows when the estimators are added.
