@@ -627,13 +627,42 @@ A read burst that fails sets READ_ERR and records its frame, reference index,
 slot and response in READ_ERR. Its data is consumed as usual and marked
 failed. For a reference k of frame t, the first block of frame t, in block
 order, whose warp source or search window contains a sample of a failed burst
-excludes reference k, and so does every later block of the frame. The warp
-source of a block is every sample with a non-zero weight (section 8.5) that
-lies inside the frame, for every block pixel that lies inside the frame. The
-search windows are the reference samples that the estimators read for the
-block (section 8.2). A failed read of the decimated band or
-the field band is charged to reference index 0. Which burst fails is decided
-by address, so the outcome does not depend on DRAM timing.
+excludes reference k, and so does every later block of the frame. Which burst
+fails is decided by address, so the outcome does not depend on DRAM timing.
+
+The warp source of a block is every sample with a non-zero weight (section
+8.5) that lies inside the frame, for every block pixel that lies inside the
+frame. The search windows of a block are fixed rectangles of reference
+samples, each clamped into the frame per coordinate, and do not depend on
+which candidates are evaluated. The table below gives them, relative to the
+block origin (bx x B, by x B), per axis, with c the fine-search centre in
+full pixels and p the clamped composer predictor in quarter pixels
+(section 8.2).
+
+================== ========= ==================================================
+Window             Charged   Samples per axis, inclusive
+                   to index
+================== ========= ==================================================
+Decimated band     0         Every decimated line from ``s_0 - C`` to
+                             ``s_3 + C`` (the coarse support's first and last
+                             line, clamped), each line whole
+Fine search        0         ``c - 3`` to ``c + B + 2``
+Field band         0         The whole block row of frame t-1's field that
+                             holds entry (ex, ey)
+Composer, index k  k         ``floor((p - 1) / 4)`` to ``floor((p + 1) / 4) + B``
+================== ========= ==================================================
+
+A decimated line or a block row of field entries is read as whole lines, so a
+failed burst anywhere in one fails the whole line for every block that uses
+it. A line or field row at or below ``fail_row`` of a failed slot is failed
+likewise (section 6.5).
+
+The data of a failed burst is undefined. Results that can depend on it are
+never used. Reference 1 failed for a block means v1 is not used for
+composition (section 8.2), its SAD does not count (section 8.4), and its field
+vector, whose valid flag is clear, is undefined. The field vector of every
+reference whose valid flag is clear is undefined, and a test compares only
+vectors whose flag is set.
 
 A write burst that fails sets WRITE_ERR, records the frame, slot and
 response, and marks the slot failed (section 6.5). No error stops the block,

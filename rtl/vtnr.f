@@ -30,6 +30,10 @@ rtl/vtnr_cache_port.sv
 rtl/vtnr_cache_post.sv
 rtl/vtnr_ref_cache.sv
 rtl/vtnr_cache.sv
+rtl/vtnr_sad_array.sv
+rtl/vtnr_coarse.sv
+rtl/vtnr_fine.sv
+rtl/vtnr_composer.sv
 rtl/vtnr_confidence.sv
 rtl/vtnr_warp_load.sv
 rtl/vtnr_warp_interp.sv

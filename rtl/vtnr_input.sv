@@ -46,7 +46,11 @@ module vtnr_input
     output dma_wr_req_t              o_dec_req,
     output logic                     o_dec_data_valid,
     input  logic                     i_dec_data_ready,
-    output logic        [WORD_W-1:0] o_dec_data
+    output logic        [WORD_W-1:0] o_dec_data,
+
+    // current decimated lines to the coarse estimator, never stalled
+    output logic      o_cur_dec_valid,
+    output dec_beat_t o_cur_dec
 );
 
   // ===========================================================================
@@ -704,6 +708,9 @@ module vtnr_input
       .i_data_ready   (i_dec_data_ready),
       .o_data         (o_dec_data)
   );
+
+  assign o_cur_dec_valid = 1'b0;
+  assign o_cur_dec       = '0;
 
   // ===========================================================================
   // Assertions

@@ -82,6 +82,12 @@ package vtnr_pkg;
   localparam int unsigned ROWSEQ_W = 8;  // block-row sequence number
   localparam int unsigned LINESEQ_W = 16;  // line sequence number
 
+  // Current decimated rows are kept in a ring of 16 groups of four lines,
+  // placed by line sequence number, so a block row's first group is
+  // lineseq[5:2] and at 8x8 the row above sits in the two groups before it.
+  localparam int unsigned DEC_GROUPS  = 16;
+  localparam int unsigned DEC_GROUP_W = $clog2(DEC_GROUPS);
+
   // ===========================================================================
   // Motion
   // ===========================================================================
@@ -92,6 +98,23 @@ package vtnr_pkg;
   localparam int unsigned SAD_W    = 24;
   localparam int unsigned MIN_RANGE = 4;
   localparam int unsigned MAX_RANGE = 16;
+  localparam int unsigned COARSE_W  = 3;  // signed decimated pixels, -4 to 4
+  localparam int unsigned MAX_COARSE = 4;  // ceil(MAX_RANGE / 4)
+
+  // absolute-difference arrays of the fine estimator and the composer
+  localparam int unsigned SAD_UNITS = 64;
+  localparam int unsigned SAD_LATENCY = 5;  // last slice in to cost out
+
+  // search windows, in pixels per side
+  localparam int unsigned FINE_MARGIN_LO = 3;  // columns and lines left of and above the centre
+  localparam int unsigned FINE_MARGIN_HI = 2;  // past the block's last column and line
+  localparam int unsigned FINE_WINDOW    = MAX_BLOCK + FINE_MARGIN_LO + FINE_MARGIN_HI + 1;  // 22
+  localparam int unsigned COMP_WINDOW    = MAX_BLOCK + 2;  // 18
+
+  // bands of the reference frame t-1
+  localparam int unsigned DEC_BAND_ROWS   = 16;  // decimated lines
+  localparam int unsigned FIELD_BAND_ROWS = 8;  // block rows of field entries
+  localparam int unsigned FIELD_BAND_W    = 64;  // vectors to indexes 0 to 2 and their flags
 
   // ===========================================================================
   // Tile cache
@@ -231,6 +254,7 @@ package vtnr_pkg;
     logic [BY_W-1:0]      by;
     logic [ROWSEQ_W-1:0]  rowseq;
     logic [LB_LINE_W-1:0] lb_line;  // line-buffer line of the row's first line
+    logic [DEC_GROUP_W-1:0] dec_group;  // current decimated ring group of the row's first line
     logic                 frame_last;  // last block row of the frame
   } row_t;
 
@@ -239,6 +263,7 @@ package vtnr_pkg;
     logic [CTX_W-1:0]                ctx;
     logic [ROWSEQ_W-1:0]             rowseq;
     logic [LB_LINE_W-1:0]            lb_line;
+    logic [DEC_GROUP_W-1:0]          dec_group;
     logic [BX_W-1:0]                 bx;
     logic [BY_W-1:0]                 by;
     logic                            row_last;
@@ -251,6 +276,7 @@ package vtnr_pkg;
     logic [NUM_REFS-1:0]             sad_valid;
     vec_t [NUM_REFS-1:0]             vec;  // quarter pixels
     logic [NUM_REFS-1:0][SAD_W-1:0]  sad;
+    logic [NUM_REFS-1:0]             failed;  // excluded by a failed search read, sticky in the frame
     logic [NUM_REFS-1:0]             keep;  // set by the confidence unit
   } desc_t;
 
@@ -302,6 +328,22 @@ package vtnr_pkg;
     logic [SAD_W-1:0]    sad;  // SAD_0
     vec_t                vec;  // v1
   } block_rec_t;
+
+  // one beat of a current decimated line, 16 samples, from the input stage
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [DEC_GROUP_W-1:0] group;  // ring group, lineseq[5:2] of the line's first line
+    logic [DEC_BEAT_W-1:0]  beat;  // beat within the decimated line
+    logic                   last;  // last beat of the decimated line
+    logic [WORD_W-1:0]      data;  // sample 16 x beat + i in bits 16i+15:16i
+  } dec_beat_t;
+
+  // field entry as held in the field band
+  typedef struct packed {
+    logic [12:0]           reserved;
+    logic [2:0]            valid;  // indexes 0 to 2
+    vec_t [2:0]            vec;
+  } band_entry_t;
 
   // ===========================================================================
   // Line buffer requests
@@ -356,6 +398,7 @@ package vtnr_pkg;
     logic [ADDR_W-1:0]       addr;
     logic [REQ_BEATS_W-1:0]  beats;  // 1 to 256
     logic [CTX_W-1:0]        ctx;
+    logic [FRAME_W-1:0]      frame;  // frame the read is made for, charged on error
     logic [SLOT_W-1:0]       slot;
   } dma_rd_req_t;
 
@@ -381,6 +424,7 @@ package vtnr_pkg;
 
   typedef struct packed {
     logic [CTX_W-1:0]          ctx;
+    logic [FRAME_W-1:0]        frame;
     logic [$clog2(NUM_RD)-1:0] requester;
     logic [SLOT_W-1:0]         slot;
     logic [1:0]                resp;

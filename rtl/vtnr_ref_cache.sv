@@ -426,6 +426,7 @@ module vtnr_ref_cache
   logic        [TILE_ROW_W-1:0] addr_row_r;
   logic        [     CTX_W-1:0] line_ctx_r;
   logic        [    SLOT_W-1:0] line_slot_r;
+  logic        [   FRAME_W-1:0] line_frame_r;
   logic        [LINE_IDX_W-1:0] line_index_r;
   logic        [    PAGE_W-1:0] line_base_r;
   dma_rd_req_t                  req_new;
@@ -450,6 +451,7 @@ module vtnr_ref_cache
     if (addr_valid_r) begin
       line_ctx_r <= addr_ctx_r;
       line_slot_r <= addr_slot_r;
+      line_frame_r <= i_ctx_table[addr_ctx_r].frame;
       line_index_r <= LINE_IDX_W'(addr_strip_r) * LINE_IDX_W'(i_ctx_table[addr_ctx_r].geom.height_pad) +
                       LINE_IDX_W'({addr_row_r, 3'b000});
       line_base_r <= i_ctx_table[addr_ctx_r].cfg.slot_base[addr_slot_r];
@@ -460,6 +462,7 @@ module vtnr_ref_cache
   assign req_new.beats = REQ_BEATS_W'(TILE_LINES);
   assign req_new.ctx   = line_ctx_r;
   assign req_new.slot  = line_slot_r;
+  assign req_new.frame = line_frame_r;
 
   vtnr_fifo #(
       .WIDTH($bits(dma_rd_req_t)),

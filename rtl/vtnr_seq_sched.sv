@@ -99,6 +99,7 @@ module vtnr_seq_sched
     desc_nxt.ctx        = row_head.ctx;
     desc_nxt.rowseq     = row_head.rowseq;
     desc_nxt.lb_line    = row_head.lb_line;
+    desc_nxt.dec_group  = row_head.dec_group;
     desc_nxt.bx         = bx_r;
     desc_nxt.by         = row_head.by;
     desc_nxt.row_last   = block_last;

@@ -124,6 +124,17 @@ module vtnr_top
   logic                         sched_valid;
   logic                         sched_ready;
   desc_t                        sched_desc;
+  logic                         dec_valid;
+  dec_beat_t                    dec_beat;
+  logic                         coarse_valid;
+  logic                         coarse_ready;
+  desc_t                        coarse_desc;
+  logic                         fine_valid;
+  logic                         fine_ready;
+  desc_t                        fine_desc;
+  logic                         comp_valid;
+  logic                         comp_ready;
+  desc_t                        comp_desc;
   logic                         conf_valid;
   logic                         conf_ready;
   desc_t                        conf_desc;
@@ -200,26 +211,6 @@ module vtnr_top
   dma_rd_err_t                  rd_err_info;
   logic                         wr_ack_valid;
   dma_wr_ack_t                  wr_ack;
-
-  // ===========================================================================
-  // Units not yet in the chain
-  // ===========================================================================
-
-  // The estimators and the composer are not present. Descriptors leave the
-  // scheduler with zero vectors, and the estimator ports of the cache, the
-  // line buffer and the DMA are idle.
-  assign est_post_valid          = '0;
-  assign est_post                = '0;
-  assign est_req_valid           = '0;
-  assign est_req                 = '0;
-  assign lb_req_valid[LB_FINE_RD] = 1'b0;
-  assign lb_req[LB_FINE_RD]      = '0;
-  assign lb_req_valid[LB_COMP_RD] = 1'b0;
-  assign lb_req[LB_COMP_RD]      = '0;
-  assign rd_req_valid[RD_DEC]    = 1'b0;
-  assign rd_req[RD_DEC]          = '0;
-  assign rd_req_valid[RD_FIELD]  = 1'b0;
-  assign rd_req[RD_FIELD]        = '0;
 
   // ===========================================================================
   // Registers and frame sequencer
@@ -416,7 +407,9 @@ module vtnr_top
     .o_dec_req         (wr_req[WR_DEC]),
     .o_dec_data_valid  (wr_data_valid[WR_DEC]),
     .i_dec_data_ready  (wr_data_ready[WR_DEC]),
-    .o_dec_data        (wr_data[WR_DEC])
+    .o_dec_data        (wr_data[WR_DEC]),
+    .o_cur_dec_valid   (dec_valid),
+    .o_cur_dec         (dec_beat)
   );
 
   vtnr_linebuf u_linebuf (
@@ -485,6 +478,90 @@ module vtnr_top
   );
 
   // ===========================================================================
+  // Motion estimators and composer
+  // ===========================================================================
+
+  vtnr_coarse u_coarse (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_ctx_table    (ctx_table),
+    .i_slot_commit  (slot_commit),
+    .i_dec_valid    (dec_valid),
+    .i_dec          (dec_beat),
+    .i_desc_valid   (sched_valid),
+    .o_desc_ready   (sched_ready),
+    .i_desc         (sched_desc),
+    .o_desc_valid   (coarse_valid),
+    .i_desc_ready   (coarse_ready),
+    .o_desc         (coarse_desc),
+    .o_post_valid   (est_post_valid[0]),
+    .i_post_ready   (est_post_ready[0]),
+    .o_post         (est_post[0]),
+    .o_rd_req_valid (rd_req_valid[RD_DEC]),
+    .i_rd_req_ready (rd_req_ready[RD_DEC]),
+    .o_rd_req       (rd_req[RD_DEC]),
+    .i_rd_valid     (rd_valid[RD_DEC]),
+    .i_rd_data      (rd_data),
+    .i_rd_last      (rd_last),
+    .i_rd_err       (rd_err)
+  );
+
+  vtnr_fine u_fine (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_ctx_table       (ctx_table),
+    .i_desc_valid      (coarse_valid),
+    .o_desc_ready      (coarse_ready),
+    .i_desc            (coarse_desc),
+    .o_desc_valid      (fine_valid),
+    .i_desc_ready      (fine_ready),
+    .o_desc            (fine_desc),
+    .o_lb_req_valid    (lb_req_valid[LB_FINE_RD]),
+    .i_lb_req_ready    (lb_req_ready[LB_FINE_RD]),
+    .o_lb_req          (lb_req[LB_FINE_RD]),
+    .i_lb_rsp_valid    (lb_rsp_valid[LB_FINE_RD]),
+    .i_lb_rsp_data     (lb_rsp_data),
+    .o_cache_req_valid (est_req_valid[0]),
+    .i_cache_req_ready (est_req_ready[0]),
+    .o_cache_req       (est_req[0]),
+    .i_cache_rsp_valid (est_rsp_valid[0]),
+    .i_cache_rsp       (est_rsp[0])
+  );
+
+  vtnr_composer u_composer (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_ctx_table       (ctx_table),
+    .i_slot_commit     (slot_commit),
+    .i_desc_valid      (fine_valid),
+    .o_desc_ready      (fine_ready),
+    .i_desc            (fine_desc),
+    .o_desc_valid      (comp_valid),
+    .i_desc_ready      (comp_ready),
+    .o_desc            (comp_desc),
+    .o_rd_req_valid    (rd_req_valid[RD_FIELD]),
+    .i_rd_req_ready    (rd_req_ready[RD_FIELD]),
+    .o_rd_req          (rd_req[RD_FIELD]),
+    .i_rd_valid        (rd_valid[RD_FIELD]),
+    .i_rd_data         (rd_data),
+    .i_rd_last         (rd_last),
+    .i_rd_err          (rd_err),
+    .o_post_valid      (est_post_valid[NUM_REFS-1:1]),
+    .i_post_ready      (est_post_ready[NUM_REFS-1:1]),
+    .o_post            (est_post[NUM_REFS-1:1]),
+    .o_lb_req_valid    (lb_req_valid[LB_COMP_RD]),
+    .i_lb_req_ready    (lb_req_ready[LB_COMP_RD]),
+    .o_lb_req          (lb_req[LB_COMP_RD]),
+    .i_lb_rsp_valid    (lb_rsp_valid[LB_COMP_RD]),
+    .i_lb_rsp_data     (lb_rsp_data),
+    .o_cache_req_valid (est_req_valid[NUM_REFS-1:1]),
+    .i_cache_req_ready (est_req_ready[NUM_REFS-1:1]),
+    .o_cache_req       (est_req[NUM_REFS-1:1]),
+    .i_cache_rsp_valid (est_rsp_valid[NUM_REFS-1:1]),
+    .i_cache_rsp       (est_rsp[NUM_REFS-1:1])
+  );
+
+  // ===========================================================================
   // Confidence, warp, filter and emitter
   // ===========================================================================
 
@@ -492,9 +569,9 @@ module vtnr_top
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_ctx_table       (ctx_table),
-    .i_desc_valid      (sched_valid),
-    .o_desc_ready      (sched_ready),
-    .i_desc            (sched_desc),
+    .i_desc_valid      (comp_valid),
+    .o_desc_ready      (comp_ready),
+    .i_desc            (comp_desc),
     .o_desc_valid      (conf_valid),
     .i_desc_ready      (conf_ready),
     .o_desc            (conf_desc),
