@@ -36,7 +36,7 @@ VERILATOR_FLAGS = [
 ]
 
 
-def read_lists(pattern, paths):
+def read_lists(pattern, paths, extra_plusargs=()):
     tests = []
     for path in paths:
         for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -49,7 +49,7 @@ def read_lists(pattern, paths):
             name, flist, top = fields[0], fields[1], fields[2]
             if pattern and not re.search(pattern, name):
                 continue
-            tests.append((name, flist, top, fields[3:]))
+            tests.append((name, flist, top, fields[3:] + list(extra_plusargs)))
     return tests
 
 
@@ -104,14 +104,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg added to every selected test")
     parser.add_argument("--four-state", default="", help="four-state simulator command")
     parser.add_argument("--random-start", default="", help="options for a random start state")
     args = parser.parse_args()
 
     if args.four_state:
-        tests = read_lists(args.filter, [LIST_DIR / "four_state.lst"])
+        tests = read_lists(args.filter, [LIST_DIR / "four_state.lst"], args.plusarg)
     else:
-        tests = read_lists(args.filter, sorted(LIST_DIR.glob("*.list")))
+        tests = read_lists(args.filter, sorted(LIST_DIR.glob("*.list")), args.plusarg)
     if not tests:
         sys.exit("no test selected")
     known = read_known()

@@ -1391,6 +1391,9 @@ task automatic run_test(string name);
     "timing_independence":           test_timing_independence();
     "speckle_static":                test_speckle_static();
     default: begin
+      bit known;
+      run_port_test(name, known);
+      if (known) return;
       vtnr_tb_log::error($sformatf("unknown test %s", name));
       $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
       $fatal(1, "unknown test");

@@ -211,6 +211,8 @@ module tb_top;
   `include "tb_checks.svh"
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_ports.svh"
+  `include "tb_coverage.svh"
 
   // ===========================================================================
   // Test selection

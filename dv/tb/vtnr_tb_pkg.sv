@@ -75,5 +75,6 @@ package vtnr_tb_pkg;
   `include "vtnr_scoreboard.svh"
   `include "vtnr_stream_sink.svh"
   `include "vtnr_input_monitor.svh"
+  `include "vtnr_coverage.svh"
 
 endpackage
