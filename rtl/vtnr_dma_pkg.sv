@@ -23,9 +23,11 @@ package vtnr_dma_pkg;
   // Read records
   // ===========================================================================
 
+  // charged on error even after the frame's context has been released
   typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    logic [SLOT_W-1:0] slot;
+    logic [CTX_W-1:0]   ctx;
+    logic [FRAME_W-1:0] frame;
+    logic [SLOT_W-1:0]  slot;
   } dma_rd_side_t;
 
   // one issued read burst, kept per ID until its last beat
@@ -64,7 +66,7 @@ package vtnr_dma_pkg;
     logic [BURST_LEN_W-1:0] len;
   } dma_aw_t;
 
-  // write data owed for one sent address, in address order
+  // write data owed for one granted burst, in address order
   typedef struct packed {
     logic [WR_ID_W-1:0]     id;
     logic [BURST_LEN_W-1:0] len;

@@ -60,6 +60,10 @@ module vtnr_dma_pool #(
   logic [COUNT_W-1:0]              shared_nxt;
   logic [      N-1:0]              above_r;  // count above the reserve
   logic [      N-1:0]              at_reserve_r;  // count at or above the reserve
+  logic [      N-1:0]              issue_here;
+  logic [      N-1:0]              done_here;
+  logic                            shared_up;
+  logic                            shared_down;
 
   for (genvar i = 0; i < N; i++) begin : g_flags
     assign above_r[i] = count_r[i] > COUNT_W'(RESERVE[i]);
@@ -70,22 +74,26 @@ module vtnr_dma_pool #(
 
   assign o_count = count_r;
 
-  // the shared count moves only when a requester's own count crosses its reserve
+  // The shared count moves only when a requester's own count crosses its
+  // reserve. Each requester compares the IDs itself, so no index can name a
+  // requester past N.
   always_comb begin
-    count_nxt  = count_r;
-    shared_nxt = shared_r;
-    if (i_issue && !(i_done && i_done_id == i_issue_id)) begin
-      count_nxt[i_issue_id] = count_r[i_issue_id] + 1'b1;
-      if (at_reserve_r[i_issue_id]) begin
-        shared_nxt = shared_nxt + 1'b1;
+    count_nxt   = count_r;
+    shared_up   = 1'b0;
+    shared_down = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      issue_here[i] = i_issue && (i_issue_id == ID_W'(i));
+      done_here[i]  = i_done && (i_done_id == ID_W'(i));
+      if (issue_here[i] && !done_here[i]) begin
+        count_nxt[i] = count_r[i] + 1'b1;
+        shared_up    = shared_up || at_reserve_r[i];
+      end
+      if (done_here[i] && !issue_here[i]) begin
+        count_nxt[i] = count_r[i] - 1'b1;
+        shared_down  = shared_down || above_r[i];
       end
     end
-    if (i_done && !(i_issue && i_done_id == i_issue_id)) begin
-      count_nxt[i_done_id] = count_r[i_done_id] - 1'b1;
-      if (above_r[i_done_id]) begin
-        shared_nxt = shared_nxt - 1'b1;
-      end
-    end
+    shared_nxt = shared_r + COUNT_W'(shared_up) - COUNT_W'(shared_down);
   end
 
   always_ff @(posedge i_clk) begin

@@ -66,8 +66,9 @@ module vtnr_dma_rd
   for (genvar i = 0; i < NUM_RD; i++) begin : g_split
     dma_rd_side_t req_side;
 
-    assign req_side.ctx  = i_req[i].ctx;
-    assign req_side.slot = i_req[i].slot;
+    assign req_side.ctx   = i_req[i].ctx;
+    assign req_side.frame = i_req[i].frame;
+    assign req_side.slot  = i_req[i].slot;
 
     vtnr_dma_split #(
         .SIDE_W($bits(dma_rd_side_t))
@@ -152,10 +153,18 @@ module vtnr_dma_rd
   dma_ar_t ar_out;
   logic    ar_valid;
 
-  assign ar_in.id   = grant_id;
-  assign ar_in.addr = cand_addr[grant_id];
-  assign ar_in.len  = BURST_LEN_W'(cand_beats[grant_id] - 1'b1);
-  assign ar_in.slot = cand_side[grant_id].slot;
+  // one-hot select of the granted split
+  always_comb begin
+    ar_in    = '0;
+    ar_in.id = grant_id;
+    for (int i = 0; i < NUM_RD; i++) begin
+      if (grant[i]) begin
+        ar_in.addr = cand_addr[i];
+        ar_in.len  = BURST_LEN_W'(cand_beats[i] - 1'b1);
+        ar_in.slot = cand_side[i].slot;
+      end
+    end
+  end
 
   vtnr_dma_slice #(
       .WIDTH($bits(dma_ar_t))
@@ -300,6 +309,7 @@ module vtnr_dma_rd
     if (burst_end) begin
       done_slot_r          <= head.side.slot;
       err_info_r.ctx       <= head.side.ctx;
+      err_info_r.frame     <= head.side.frame;
       err_info_r.requester <= burst_end_id;
       err_info_r.slot      <= head.side.slot;
       err_info_r.resp      <= head_failed ? head_resp : i_rresp;

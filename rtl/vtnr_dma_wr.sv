@@ -139,11 +139,18 @@ module vtnr_dma_wr
   dma_aw_t aw_in;
   dma_aw_t aw_out;
   logic    aw_valid;
-  logic    aw_sent;
 
-  assign aw_in.id   = grant_id;
-  assign aw_in.addr = cand_addr[grant_id];
-  assign aw_in.len  = BURST_LEN_W'(cand_beats[grant_id] - 1'b1);
+  // one-hot select of the granted split
+  always_comb begin
+    aw_in    = '0;
+    aw_in.id = grant_id;
+    for (int i = 0; i < NUM_WR; i++) begin
+      if (grant[i]) begin
+        aw_in.addr = cand_addr[i];
+        aw_in.len  = BURST_LEN_W'(cand_beats[i] - 1'b1);
+      end
+    end
+  end
 
   vtnr_dma_slice #(
       .WIDTH($bits(dma_aw_t))
@@ -157,8 +164,6 @@ module vtnr_dma_wr
       .i_ready(i_awready),
       .o_data (aw_out)
   );
-
-  assign aw_sent = aw_valid && i_awready;
 
   // Valid and ready outputs are gated with the reset so that they are low in
   // the cycle that first samples the reset, before the flops have cleared.
@@ -178,8 +183,9 @@ module vtnr_dma_wr
   // Data channel
   // ===========================================================================
 
-  // Data for a burst is owed only once its address has been taken, which
-  // keeps every write beat behind its address on the port.
+  // A burst's data is owed from its grant, in grant order, which is also the
+  // order of the addresses. The data never waits for AWREADY, because a
+  // subordinate may hold AWREADY low until it has seen WVALID.
   dma_w_order_t                                      order_head;
   logic                                              order_valid;
   logic                                              order_ready;
@@ -190,13 +196,14 @@ module vtnr_dma_wr
   logic                                              w_in_valid;
   logic                                              w_take;
   logic                                              w_last;
+  logic                                              head_data_valid;
   dma_w_order_t                                      order_in;
   dma_w_t                                            w_in;
   dma_w_t                                            w_out;
   logic                                              w_valid;
 
-  assign order_in.id  = aw_out.id;
-  assign order_in.len = aw_out.len;
+  assign order_in.id  = aw_in.id;
+  assign order_in.len = aw_in.len;
 
   vtnr_fifo #(
       .WIDTH($bits(dma_w_order_t)),
@@ -204,7 +211,7 @@ module vtnr_dma_wr
   ) u_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(aw_sent),
+      .i_valid(issue),
       .o_ready(order_ready),
       .i_data (order_in),
       .o_valid(order_valid),
@@ -217,10 +224,21 @@ module vtnr_dma_wr
     assign o_data_ready[i] = order_valid && w_in_ready && (order_head.id == WR_ID_W'(i));
   end
 
-  assign w_in_valid = order_valid && i_data_valid[order_head.id];
+  // requester of the head burst
+  always_comb begin
+    head_data_valid = 1'b0;
+    w_in.data       = '0;
+    for (int i = 0; i < NUM_WR; i++) begin
+      if (order_head.id == WR_ID_W'(i)) begin
+        head_data_valid = i_data_valid[i];
+        w_in.data       = i_data[i];
+      end
+    end
+  end
+
+  assign w_in_valid = order_valid && head_data_valid;
   assign w_take     = w_in_valid && w_in_ready;
   assign w_last     = (beat_r == order_head.len);
-  assign w_in.data  = i_data[order_head.id];
   assign w_in.last  = w_last;
 
   always_comb begin
@@ -375,15 +393,14 @@ module vtnr_dma_wr
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // addresses sent whose data has not all been sent, seen at the port
+  // bursts granted whose data has not all been sent, seen at the port
   int unsigned w_owed;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_owed <= 0;
     end else begin
-      w_owed <= w_owed + ((o_awvalid && i_awready) ? 1 : 0)
-          - ((o_wvalid && i_wready && o_wlast) ? 1 : 0);
+      w_owed <= w_owed + (issue ? 1 : 0) - ((o_wvalid && i_wready && o_wlast) ? 1 : 0);
     end
   end
 
@@ -415,10 +432,10 @@ module vtnr_dma_wr
   a_aw_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_awvalid |-> o_awlen < AXI_LEN_W'(MAX_BURST_BEATS));
-  a_w_after_aw :
+  a_w_after_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid |-> w_owed != 0);
   a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_sent |-> order_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> order_ready);
   a_order_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count) <= MAX_WR_OUTSTANDING);
   a_b_expected :

@@ -56,7 +56,10 @@ module vtnr_seq
     input logic                     i_rd_done,
     input logic        [SLOT_W-1:0] i_rd_done_slot,
     input logic                     i_rd_err_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A read error names its frame itself, so its context tag is not used.
     input dma_rd_err_t              i_rd_err,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     i_wr_ack_valid,
     input dma_wr_ack_t              i_wr_ack,
 
@@ -70,6 +73,7 @@ module vtnr_seq
   // ===========================================================================
 
   localparam int unsigned LIST_LEN_W = $clog2(NUM_REFS + 1);
+  localparam int unsigned SLOT_CODES = 1 << SLOT_W;
 
   // frames older than the cut frame leave the list, which keeps t-1 and t-2
   localparam logic [FRAME_W-1:0] CUT_KEEP_AGE = FRAME_W'(2);
@@ -154,9 +158,11 @@ module vtnr_seq
   logic       [ NUM_SLOTS-1:0]                ref_held;
   logic       [           2:0]                num_refs;
 
-  // slots
+  // slots, padded to every slot code so that any index reads a defined bit
   logic       [ NUM_SLOTS-1:0]                slot_free;
   logic       [ NUM_SLOTS-1:0]                slot_writing;
+  logic       [SLOT_CODES-1:0]                slot_free_code;
+  logic       [SLOT_CODES-1:0]                slot_writing_code;
   logic                                       reads_idle;
   logic                                       write_err;
 
@@ -266,7 +272,7 @@ module vtnr_seq
       end
 
       S_ALLOC: begin
-        if (!ctx_busy[next_tag] && slot_free[next_slot_r] && (!drain_r || drained)) begin
+        if (!ctx_busy[next_tag] && slot_free_code[next_slot_r] && (!drain_r || drained)) begin
           grant     = 1'b1;
           state_nxt = S_IDLE;
         end
@@ -425,7 +431,7 @@ module vtnr_seq
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     assign ctx_busy[c] = ctx_valid_r[c];
     assign ctx_release[c] = ctx_valid_r[c] && emitted_r[c] && !refs_held_r[c]
-      && !slot_writing[ctx_entry_r[c].slot];
+      && !slot_writing_code[ctx_entry_r[c].slot];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -507,6 +513,9 @@ module vtnr_seq
       .o_write_err_info(o_write_err_info)
   );
 
+  assign slot_free_code    = SLOT_CODES'(slot_free);
+  assign slot_writing_code = SLOT_CODES'(slot_writing);
+
   // ===========================================================================
   // Block scheduler
   // ===========================================================================
@@ -540,7 +549,9 @@ module vtnr_seq
     events_nxt[EV_STATS_READY] = 1'b0;
   end
 
-  // decimated and field bands are charged to reference index 0
+  // The record is taken from the burst's own report, never from the context
+  // table, because the error can arrive after the frame's context has been
+  // released. The decimated and field bands are charged to reference index 0.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       events_r        <= '0;
@@ -548,7 +559,7 @@ module vtnr_seq
     end else begin
       events_r <= events_nxt;
       if (i_rd_err_valid) begin
-        read_err_info_r.frame <= ctx_table[i_rd_err.ctx].frame;
+        read_err_info_r.frame <= i_rd_err.frame;
         read_err_info_r.ref_index <= (i_rd_err.requester < 3'(NUM_REFS))
           ? REF_W'(i_rd_err.requester) : '0;
         read_err_info_r.slot <= i_rd_err.slot;

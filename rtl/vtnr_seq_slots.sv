@@ -59,6 +59,7 @@ module vtnr_seq_slots
   logic         [NUM_SLOTS-1:0]                 rows_done;
   logic         [NUM_SLOTS-1:0]                 reads_idle;
   err_info_t                                    write_err_info_r;
+  logic         [  FRAME_W-1:0]                 ack_frame;
 
   // ===========================================================================
   // Commit counters
@@ -162,12 +163,22 @@ module vtnr_seq_slots
   // Write errors
   // ===========================================================================
 
+  // frame of the acknowledged slot
+  always_comb begin
+    ack_frame = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (i_wr_ack.slot == SLOT_W'(s)) begin
+        ack_frame = frame_r[s];
+      end
+    end
+  end
+
   // Every failed response has bit 1 set, so only bit 0 is taken.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_err_info_r <= '0;
     end else if (i_wr_ack_valid && i_wr_ack.error) begin
-      write_err_info_r.frame     <= frame_r[i_wr_ack.slot];
+      write_err_info_r.frame     <= ack_frame;
       write_err_info_r.ref_index <= '0;
       write_err_info_r.slot      <= i_wr_ack.slot;
       write_err_info_r.resp      <= {1'b1, i_wr_ack.resp[0]};

@@ -102,6 +102,16 @@ module vtnr_axi_mem #(
   bit                             reorder = 1'b0;
   bit                             beat_errors = 1'b0;
 
+  // Write modes, set by +mem_wmode: 0 readies independent of each other,
+  // 1 AWREADY only once the burst's WVALID has been seen, 2 WREADY only once
+  // the burst's AWVALID has been seen, 3 AWREADY only once every beat of the
+  // burst has been taken.
+  int                             write_mode = 0;
+  longint unsigned                aw_taken = 0;
+  longint unsigned                w_bursts_taken = 0;
+  bit                             w_in_burst = 1'b0;
+  int unsigned                    aw_after_data = 0;
+
   int unsigned                    rule_breaks = 0;
   int unsigned                    reads_open = 0;
   int unsigned                    writes_open = 0;
@@ -179,6 +189,9 @@ module vtnr_axi_mem #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = (seed * 32'h9E37_79B9) ^ 32'hA5A5_1F2D;
     if (rng_state == 0) rng_state = 32'h1234_5678;
+    if (!$value$plusargs("mem_wmode=%d", write_mode)) write_mode = 0;
+    if (write_mode < 0 || write_mode > 3) $fatal(1, "+mem_wmode=%0d is not 0 to 3", write_mode);
+    if (write_mode != 0) $display("memory write mode %0d", write_mode);
   end
 
   // ===========================================================================
@@ -253,6 +266,19 @@ module vtnr_axi_mem #(
     return writes_open;
   endfunction
 
+  // write beats taken that wait for their address
+  function automatic int unsigned write_beats_waiting();
+    return w_beats.size();
+  endfunction
+
+  function automatic int write_mode_of();
+    return write_mode;
+  endfunction
+
+  function automatic int unsigned addresses_after_data();
+    return aw_after_data;
+  endfunction
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -310,6 +336,9 @@ module vtnr_axi_mem #(
     w_stalled_q    = 1'b0;
     ar_stalled_q   = 1'b0;
     r_current_open = 1'b0;
+    aw_taken       = 0;
+    w_bursts_taken = 0;
+    w_in_burst     = 1'b0;
   endfunction
 
   // ===========================================================================
@@ -361,6 +390,27 @@ module vtnr_axi_mem #(
     int unsigned owed = 0;
     foreach (aw_waiting[i]) owed += aw_waiting[i].len + 1 - aw_waiting[i].beat;
     return owed;
+  endfunction
+
+  // The next address to be taken belongs to burst aw_taken and the data on W
+  // to burst w_bursts_taken, because both channels carry bursts in one order.
+  function automatic bit aw_allowed();
+    longint unsigned w_seen;
+    case (write_mode)
+      1: begin
+        w_seen = w_bursts_taken + ((w_in_burst || (wvalid && !wready)) ? 1 : 0);
+        return aw_taken < w_seen;
+      end
+      3: return aw_taken < w_bursts_taken;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit w_allowed();
+    longint unsigned aw_seen;
+    if (write_mode != 2) return 1'b1;
+    aw_seen = aw_taken + ((awvalid && !awready) ? 1 : 0);
+    return w_bursts_taken < aw_seen;
   endfunction
 
   function automatic void write_beat(burst_t burst, wbeat_t beat);
@@ -415,17 +465,21 @@ module vtnr_axi_mem #(
       burst.beat        = 0;
       burst.ready_cycle = 0;
       burst.resp        = range_resp(1'b1, burst.addr, burst.len);
+      if (w_beats.size() > beats_owed()) aw_after_data++;
       aw_waiting.push_back(burst);
+      aw_taken++;
       writes_open++;
       if (writes_open > writes_open_max) writes_open_max = writes_open;
     end
 
+    // AXI4 lets write data lead its address, so beats wait here for it
     if (wvalid && wready) begin
       wbeat_t beat;
-      if (w_beats.size() >= beats_owed()) rule_break("W beat before its AW");
-      beat.data = wdata;
-      beat.strb = wstrb;
-      beat.last = wlast;
+      if (wlast) w_bursts_taken++;
+      w_in_burst = !wlast;
+      beat.data  = wdata;
+      beat.strb  = wstrb;
+      beat.last  = wlast;
       w_beats.push_back(beat);
     end
 
@@ -532,8 +586,8 @@ module vtnr_axi_mem #(
       check_stable();
       write_step();
       read_step();
-      awready_q = chance(aw_ready_percent);
-      wready_q  = chance(w_ready_percent);
+      awready_q = chance(aw_ready_percent) && aw_allowed();
+      wready_q  = chance(w_ready_percent) && w_allowed();
       arready_q = chance(ar_ready_percent);
     end
 

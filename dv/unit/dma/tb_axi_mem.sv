@@ -350,9 +350,23 @@ module tb_axi_mem;
     end
     repeat (300) @(posedge clk);
 
-    w_queue.push_back('{data: '0, last: 1'b1});
-    repeat (20) @(posedge clk);
-    expected_breaks += 1;
+    // write data ahead of its address waits in the memory for the address
+    begin
+      burst_t burst;
+      burst = '{id: 4'd1, addr: BASE + 32'h2000, len: 1, resp: 2'b00};
+      w_queue.push_back('{data: pattern(burst.addr), last: 1'b0});
+      w_queue.push_back('{data: pattern(burst.addr + 32), last: 1'b1});
+      repeat (20) @(posedge clk);
+      if (u_mem.write_beats_waiting() != 2)
+        fail($sformatf(
+             "%0d write beats held ahead of their address, expected 2", u_mem.write_beats_waiting()
+             ));
+      writes_open[burst.id].push_back(burst);
+      aw_queue.push_back(burst);
+      wait_idle();
+      if (u_mem.read_word(burst.addr + 32) !== pattern(burst.addr + 32))
+        fail("write whose data led its address did not land");
+    end
 
     if (u_mem.protocol_errors() != expected_breaks)
       fail($sformatf("protocol errors %0d, expected %0d", u_mem.protocol_errors(), expected_breaks

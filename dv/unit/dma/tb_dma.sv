@@ -191,6 +191,7 @@ module tb_dma;
     longint unsigned addr;
     int unsigned     beats;
     int unsigned     ctx;
+    int unsigned     frame;
     int unsigned     slot;
     int unsigned     row;
     bit              row_last;
@@ -215,6 +216,11 @@ module tb_dma;
     longint unsigned hi;
     logic [1:0]      resp;
   } range_t;
+
+  typedef struct {
+    logic [WORD_W-1:0] data;
+    logic              last;
+  } w_beat_t;
 
   string mode;
   int unsigned seed;
@@ -246,6 +252,7 @@ module tb_dma;
   int wr_data_queue[NUM_WR][$];
   int unsigned wr_data_beat[NUM_WR];
   burst_t w_order[$];  // AW order, for the W channel
+  w_beat_t w_early[$];  // W beats taken before their address
   burst_t w_failed[$];  // write bursts answered with an error
   burst_t b_expect[NUM_WR][$];
   longint unsigned wr_next_addr[NUM_WR];
@@ -262,6 +269,8 @@ module tb_dma;
   int unsigned failed_read_bursts = 0;
   int unsigned failed_write_bursts = 0;
   int unsigned rd_beats_out = 0;
+  int unsigned late_errors_seen = 0;
+  int unsigned w_ahead_bursts = 0;  // addresses taken after some of their data
   int unsigned reads_axi_open = 0;
   int unsigned writes_axi_open = 0;
   longint unsigned perf_first_cycle;
@@ -323,13 +332,14 @@ module tb_dma;
     if (request.is_write) kind = "write";
     else kind = "read";
     return $sformatf(
-        "%s req %0d requester %0d addr 0x%0h beats %0d ctx %0d slot %0d",
+        "%s req %0d requester %0d addr 0x%0h beats %0d ctx %0d frame %0d slot %0d",
         kind,
         index,
         request.requester,
         request.addr,
         request.beats,
         request.ctx,
+        request.frame,
         request.slot
     );
   endfunction
@@ -367,9 +377,29 @@ module tb_dma;
     request.addr = READ_BASE + requester * READ_REGION +
         longint'($urandom_range(0, 32'(words))) * BEAT_BYTES;
     request.ctx = $urandom_range(0, NUM_CTX - 1);
+    request.frame = $urandom_range(0, (1 << FRAME_W) - 1);
     request.slot = $urandom_range(0, NUM_SLOTS - 1);
     requests.push_back(request);
     rd_to_send[requester].push_back(requests.size() - 1);
+  endfunction
+
+  // One read of a failing range with a long latency, then reads that reuse
+  // its context tag for later frames while the failed burst is still out.
+  function automatic void make_late_error();
+    longint unsigned lo;
+    lo = READ_BASE + 32'h400;
+    add_range(1'b0, lo, lo + BEAT_BYTES, RESP_SLVERR);
+    make_read(0, 8);
+    requests[$].addr  = lo;
+    requests[$].ctx   = 1;
+    requests[$].frame = 16'h1234;
+    for (int i = 0; i < 40; i++) begin
+      for (int r = 1; r < NUM_RD; r++) begin
+        make_read(r, random_beats(64));
+        requests[$].ctx   = 1;
+        requests[$].frame = 16'h1238 + 4 * i;
+      end
+    end
   endfunction
 
   function automatic void make_write(int unsigned requester, int unsigned beats, int unsigned row,
@@ -463,6 +493,7 @@ module tb_dma;
             rd_req[r].addr  <= ADDR_W'(requests[index].addr);
             rd_req[r].beats <= REQ_BEATS_W'(requests[index].beats);
             rd_req[r].ctx   <= CTX_W'(requests[index].ctx);
+            rd_req[r].frame <= FRAME_W'(requests[index].frame);
             rd_req[r].slot  <= SLOT_W'(requests[index].slot);
             rd_req_valid[r] <= 1'b1;
             rd_to_cover[r].push_back(index);
@@ -514,6 +545,29 @@ module tb_dma;
   // ===========================================================================
   // AXI monitors
   // ===========================================================================
+
+  // pairs W beats with the addresses in the order both were taken
+  function automatic void match_write_data();
+    while (w_order.size() > 0 && w_early.size() > 0) begin
+      int unsigned request_beat;
+      w_beat_t beat;
+      beat = w_early.pop_front();
+      request_beat = (w_order[0].addr - requests[w_order[0].request].addr) / BEAT_BYTES +
+          w_order[0].beat;
+      if (beat.data !== write_pattern(w_order[0].request, request_beat))
+        fail($sformatf("W data wrong on beat %0d of %s", request_beat, describe(w_order[0].request)
+             ));
+      if (beat.last !== (w_order[0].beat == w_order[0].len))
+        fail($sformatf(
+             "WLAST %0b on beat %0d of a %0d-beat burst",
+             beat.last,
+             w_order[0].beat,
+             w_order[0].len + 1
+             ));
+      w_order[0].beat++;
+      if (w_order[0].beat > w_order[0].len) void'(w_order.pop_front());
+    end
+  endfunction
 
   // a burst must continue the oldest request of its ID that is not yet covered
   function automatic int cover_burst(bit is_write, int unsigned id, longint unsigned addr,
@@ -644,6 +698,7 @@ module tb_dma;
             burst.beat    = 0;
             w_order.push_back(burst);
             b_expect[awid].push_back(burst);
+            if (w_early.size() > 0) w_ahead_bursts++;
             writes_axi_open++;
             if (writes_axi_open > MAX_WR_OUTSTANDING)
               fail($sformatf("%0d write bursts outstanding", writes_axi_open));
@@ -655,28 +710,9 @@ module tb_dma;
         end
       end
 
-      // write data, in address order
-      if (wvalid && wready) begin
-        if (w_order.size() == 0) begin
-          fail("W beat with no write burst addressed");
-        end else begin
-          int unsigned request_beat;
-          request_beat = (w_order[0].addr - requests[w_order[0].request].addr) / BEAT_BYTES +
-              w_order[0].beat;
-          if (wdata !== write_pattern(w_order[0].request, request_beat))
-            fail($sformatf(
-                 "W data wrong on beat %0d of %s", request_beat, describe(w_order[0].request)));
-          if (wlast !== (w_order[0].beat == w_order[0].len))
-            fail($sformatf(
-                 "WLAST %0b on beat %0d of a %0d-beat burst",
-                 wlast,
-                 w_order[0].beat,
-                 w_order[0].len + 1
-                 ));
-          w_order[0].beat++;
-          if (w_order[0].beat > w_order[0].len) void'(w_order.pop_front());
-        end
-      end
+      // write data, in address order, possibly ahead of its address
+      if (wvalid && wready) w_early.push_back('{data: wdata, last: wlast});
+      match_write_data();
 
       // write responses
       if (bvalid && bready) begin
@@ -766,21 +802,25 @@ module tb_dma;
           burst_t burst;
           burst = rd_err_expect[r].pop_front();
           if (rd_err_info.ctx != requests[burst.request].ctx ||
+              rd_err_info.frame != FRAME_W'(requests[burst.request].frame) ||
               rd_err_info.slot != requests[burst.request].slot || !burst_has_resp(
                   burst, rd_err_info.resp
               ))
             fail($sformatf(
-                 "o_rd_err_info ctx %0d slot %0d resp %0d, expected %0d %0d %0d (%s)",
+                 "o_rd_err_info ctx %0d frame %0d slot %0d resp %0d, expected %0d %0d %0d %0d (%s)",
                  rd_err_info.ctx,
+                 rd_err_info.frame,
                  rd_err_info.slot,
                  rd_err_info.resp,
                  requests[burst.request].ctx,
+                 requests[burst.request].frame,
                  requests[burst.request].slot,
                  burst.resp,
                  describe(
                      burst.request
                  )
                  ));
+          late_errors_seen++;
         end
       end
 
@@ -893,6 +933,7 @@ module tb_dma;
       wr_data_beat[w] = 0;
     end
     w_order.delete();
+    w_early.delete();
     for (int s = 0; s < NUM_SLOTS; s++) begin
       issue_count[s] = 0;
       done_count[s]  = 0;
@@ -972,6 +1013,18 @@ module tb_dma;
       end
     end
 
+    if (w_early.size() != 0 || w_order.size() != 0)
+      fail($sformatf(
+           "%0d W beats without an address, %0d addresses without all their data",
+           w_early.size(),
+           w_order.size()
+           ));
+    if (u_mem.write_beats_waiting() != 0)
+      fail($sformatf("memory holds %0d W beats with no address", u_mem.write_beats_waiting()));
+    if (u_mem.write_mode_of() == 3 && writes_acked != 0 && w_ahead_bursts == 0)
+      fail("write mode 3 took no address after its data");
+    if (mode == "late_error" && late_errors_seen != 1)
+      fail($sformatf("%0d read errors reported, expected the one late error", late_errors_seen));
     if (u_mem.protocol_errors() != 0)
       fail($sformatf("memory model counted %0d protocol errors", u_mem.protocol_errors()));
     if (u_mem.max_reads_outstanding() > MAX_RD_OUTSTANDING)
@@ -1030,6 +1083,16 @@ module tb_dma;
         for (int i = 0; i < 60; i++) make_read(r, random_beats(256));
         for (int w = 0; w < NUM_WR; w++) make_write_rows(w, 60);
       end
+      "late_error": begin
+        read_latency = 3000;
+        u_mem.set_read_latency(read_latency);
+        u_mem.set_ready_percent(100, 100, 100);
+        u_mem.set_resp_gap_percent(0, 0);
+        u_mem.set_reorder(1'b0);
+        request_gap_percent = 0;
+        data_gap_percent = 0;
+        make_late_error();
+      end
       default: begin
         if (mode != "random" && mode != "reset" && mode != "partial")
           $fatal(1, "unknown mode %s", mode);
@@ -1049,8 +1112,8 @@ module tb_dma;
         for (int w = 0; w < NUM_WR; w++) make_write_rows(w, 150);
       end
     endcase
-    $display("mode %s seed %0d read latency %0d, %0d requests, %0d error ranges", mode, seed,
-             read_latency, requests.size(), ranges.size());
+    $display("mode %s seed %0d read latency %0d, %0d requests, %0d error ranges, write mode %0d",
+             mode, seed, read_latency, requests.size(), ranges.size(), u_mem.write_mode_of());
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1086,8 +1149,8 @@ module tb_dma;
 
     $display("reads %0d, writes %0d, failed read bursts %0d, failed write bursts %0d",
              reads_done_count, writes_acked, failed_read_bursts, failed_write_bursts);
-    $display("max outstanding reads %0d, writes %0d", u_mem.max_reads_outstanding(),
-             u_mem.max_writes_outstanding());
+    $display("max outstanding reads %0d, writes %0d, addresses taken after their data %0d",
+             u_mem.max_reads_outstanding(), u_mem.max_writes_outstanding(), w_ahead_bursts);
     if (mode == "perf")
       $display(
           "RESULT dma_read_beats_per_cycle %.3f",

@@ -169,6 +169,7 @@ module tb_seq;
     int long_read_len;
     int write_err_pct;
     int read_err_pct;
+    int late_err_pct;  // long reads that end in an error
     int commit_pct;
     int bad_commit_pct;
     int size_change_pct;
@@ -218,6 +219,7 @@ module tb_seq;
   int          need_flush                                                   [NUM_FLUSHES];
   int          need_refs                                                    [ NUM_REFS+1];
   int          need_read_errors = 0;
+  int          need_late_errors = 0;
   int          need_write_errors = 0;
   int          need_cut_drops = 0;
   int          need_refused = 0;
@@ -318,6 +320,7 @@ module tb_seq;
   int commits_refused = 0;
   int cut_drops = 0;
   int read_errors = 0;
+  int late_errors = 0;
   int write_errors = 0;
   int grants = 0;
   int resets = 0;
@@ -883,7 +886,9 @@ module tb_seq;
       if (reads_open[rd_issue_slot] > max_open_reads) max_open_reads = reads_open[rd_issue_slot];
     end
     if (rd_err_valid) begin
-      frame            = frame_of_ctx(rd_err.ctx, "read error");
+      // charged to the frame the error names, whatever its tag now holds
+      frame = int'(rd_err.frame);
+      if (tag_frame[rd_err.ctx] != frame) late_errors++;
       record           = '0;
       record.frame     = FRAME_W'(frame);
       record.ref_index = rd_err.requester < NUM_REFS ? REF_W'(rd_err.requester) : '0;
@@ -1180,6 +1185,9 @@ module tb_seq;
            ));
     if (read_errors < need_read_errors)
       fail($sformatf("goal not reached: %0d read errors", read_errors));
+    if (late_errors < need_late_errors)
+      fail($sformatf(
+           "goal not reached: %0d read errors after the frame's tag was given again", late_errors));
     if (write_errors < need_write_errors)
       fail($sformatf("goal not reached: %0d write errors", write_errors));
     if (cut_drops < need_cut_drops)

@@ -44,6 +44,7 @@ typedef struct {
   int         slot;
   int         requester;
   logic [1:0] resp;
+  int         ctx;        // context tag of the frame when the action was scheduled
 } action_t;
 
 typedef struct {
@@ -161,7 +162,7 @@ endfunction
 // =============================================================================
 
 function automatic void schedule(longint due, act_e kind, int frame, int lines = 0, int slot = 0,
-                                 int requester = 0, logic [1:0] resp = 2'b00);
+                                 int requester = 0, logic [1:0] resp = 2'b00, int ctx = 0);
   action_t item;
   item.due       = due;
   item.kind      = kind;
@@ -170,6 +171,7 @@ function automatic void schedule(longint due, act_e kind, int frame, int lines =
   item.slot      = slot;
   item.requester = requester;
   item.resp      = resp;
+  item.ctx       = ctx;
   actions.push_back(item);
 endfunction
 
@@ -490,16 +492,15 @@ function automatic void drive_pipeline();
         rd_done      = 1'b1;
         rd_done_slot = SLOT_W'(item.slot);
       end
+      // the error names the frame that made the read, whose context may be gone
       ACT_RD_ERR: begin
-        // a context is only charged while its frame is still in the block
-        if (runs.exists(item.frame)) begin
-          rd_err_valid     = 1'b1;
-          rd_err           = '0;
-          rd_err.ctx       = CTX_W'(runs[item.frame].ctx);
-          rd_err.requester = 3'(item.requester);
-          rd_err.slot      = SLOT_W'(item.slot);
-          rd_err.resp      = item.resp;
-        end
+        rd_err_valid     = 1'b1;
+        rd_err           = '0;
+        rd_err.ctx       = CTX_W'(item.ctx);
+        rd_err.frame     = FRAME_W'(item.frame);
+        rd_err.requester = 3'(item.requester);
+        rd_err.slot      = SLOT_W'(item.slot);
+        rd_err.resp      = item.resp;
       end
       default:     ;
     endcase
@@ -565,7 +566,11 @@ function automatic void drive_reads();
   schedule(cycle + latency, ACT_RD_DONE, frame, 0, slot, requester);
   if (latency < knobs.long_read_len && chance(knobs.read_err_pct))
     schedule(cycle + urange(1, latency), ACT_RD_ERR, frame, 0, slot, requester, chance(50
-             ) ? RESP_SLVERR : RESP_DECERR);
+             ) ? RESP_SLVERR : RESP_DECERR, runs[frame].ctx);
+  // a long read that fails reports at its last beat, often after its frame has left
+  if (latency == knobs.long_read_len && chance(knobs.late_err_pct))
+    schedule(cycle + latency, ACT_RD_ERR, frame, 0, slot, requester, chance(50
+             ) ? RESP_SLVERR : RESP_DECERR, runs[frame].ctx);
 endfunction
 
 function automatic void drive_desc_ready();

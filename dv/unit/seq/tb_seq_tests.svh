@@ -172,6 +172,7 @@ function automatic void knobs_default();
   knobs.long_read_len   = 3000;
   knobs.write_err_pct   = 0;
   knobs.read_err_pct    = 0;
+  knobs.late_err_pct    = 0;
   knobs.commit_pct      = 0;
   knobs.bad_commit_pct  = 0;
   knobs.size_change_pct = 50;
@@ -574,6 +575,20 @@ function automatic void setup_test();
       plans.push_back(plan_commit(first_cfg(256, 128, 1'b0, 2)));
       repeat (3) plans.push_back(plan_plain());
       need_open_reads = MAX_RD_OUTSTANDING;
+    end
+
+    "read_err_late": begin
+      knobs.gap_max       = 0;
+      knobs.long_read_len = 2500;
+      knobs.late_err_pct  = 100;
+      plans.push_back(plan_commit(first_cfg(64, 64, 1'b1, 5)));
+      for (int i = 0; i < 14; i++) begin
+        plan            = plan_plain();
+        plan.long_reads = 2;
+        plans.push_back(plan);
+      end
+      need_read_errors = 10;
+      need_late_errors = 2;
     end
 
     "read_hold": begin
