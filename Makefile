@@ -44,9 +44,15 @@ lint-slang:
 # Elaboration by synthesis
 # =============================================================================
 
+# Reads that can pass the end of an array are refused as well. An empty
+# pattern matches every line, and a missing log is an error, so neither passes.
 elab:
 	@mkdir -p $(BUILD)
 	$(ELAB_CMD) > $(BUILD)/elab.log 2>&1 || { tail -40 $(BUILD)/elab.log; exit 1; }
+	@grep -E -e '$(ELAB_REFUSED)' $(BUILD)/elab.log; status=$$?; \
+	  if [ $$status -ne 1 ]; then \
+	    echo "elab: refused, reads past the end of an array (or no log)"; exit 1; \
+	  fi
 	@tail -3 $(BUILD)/elab.log
 
 # =============================================================================

@@ -71,7 +71,10 @@ module vtnr_emitter
   // row queue
   logic                         row_fifo_ready;
   logic                         row_fifo_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The decimated ring group of a row is for the coarse estimator only.
   row_t                         row_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         row_pop;
   logic                         row_block16;
   logic  [           DIM_W-1:0] row_width;

@@ -22,8 +22,10 @@ module vtnr_fifo #(
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned READ_ENTRIES = 2 ** PTR_W;
 
   logic [WIDTH-1:0]   mem_r [DEPTH];
+  logic [WIDTH-1:0]   read_table [READ_ENTRIES];
   logic [PTR_W-1:0]   wr_ptr_r;
   logic [PTR_W-1:0]   wr_ptr_nxt;
   logic [PTR_W-1:0]   rd_ptr_r;
@@ -35,7 +37,7 @@ module vtnr_fifo #(
 
   assign o_ready = (count_r != COUNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
-  assign o_data  = mem_r[rd_ptr_r];
+  assign o_data  = read_table[rd_ptr_r];
   assign o_count = count_r;
   assign push    = i_valid && o_ready;
   assign pop     = o_valid && i_ready;
@@ -67,6 +69,15 @@ module vtnr_fifo #(
       wr_ptr_r <= wr_ptr_nxt;
       rd_ptr_r <= rd_ptr_nxt;
       count_r  <= count_nxt;
+    end
+  end
+
+  // Entries past DEPTH read zero, so every pointer value reads a defined word.
+  for (genvar i = 0; i < READ_ENTRIES; i++) begin : g_read
+    if (i < DEPTH) begin : g_entry
+      assign read_table[i] = mem_r[i];
+    end else begin : g_pad
+      assign read_table[i] = '0;
     end
   end
 

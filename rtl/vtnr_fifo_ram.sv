@@ -89,13 +89,14 @@ module vtnr_fifo_ram #(
   // ===========================================================================
 
   logic [      WIDTH-1:0] out_data_r  [OUT_DEPTH];
+  logic [      WIDTH-1:0] out_table   [        4];
   logic [            1:0] out_wr_r;
   logic [            1:0] out_rd_r;
   logic [OUT_COUNT_W-1:0] out_count_r;
   logic                   pop;
 
   assign o_valid   = (out_count_r != '0);
-  assign o_data    = out_data_r[out_rd_r];
+  assign o_data    = out_table[out_rd_r];
   assign pop       = o_valid && i_ready;
   assign out_count = out_count_r;
   assign out_ready = (32'(out_count_r) < OUT_DEPTH);
@@ -127,6 +128,12 @@ module vtnr_fifo_ram #(
       out_data_r[out_wr_r] <= ram_rdata;
     end
   end
+
+  // the fourth pointer value is never reached and reads zero
+  assign out_table[0] = out_data_r[0];
+  assign out_table[1] = out_data_r[1];
+  assign out_table[2] = out_data_r[2];
+  assign out_table[3] = '0;
 
   // ===========================================================================
   // Assertions

@@ -117,6 +117,7 @@ module vtnr_input
   logic        [        BY_W-1:0]              frm_blocks_y_m1_r;
   logic        [  DEC_BEAT_W-1:0]              frm_dec_stride_r;
   logic        [      ADDR_W-1:0]              dec_addr_r;
+  logic        [   2**SLOT_W-1:0][ PAGE_W-1:0] slot_base_table;
   logic        [   LB_LINE_W-1:0]              block_lines;
 
   // position
@@ -234,12 +235,13 @@ module vtnr_input
            && !(dec_line_end && (dec_req_credit_r == CREDIT_W'(DEC_REQ_DEPTH)));
 
   // TUSER reaches the take through one gate so that a start of frame is never
-  // taken before its grant, whatever state the stage is in.
+  // taken before its grant. A TUSER beat past the width of a complete line is
+  // a dropped pixel like any other.
   always_comb begin
     case (state_r)
       S_IDLE:  take = i_enable && i_cfg_ready && !beat_user;
       S_FRAME: take = go && (first_r || !beat_user);
-      S_DROP:  take = !beat_user;
+      S_DROP:  take = 1'b1;
       default: take = 1'b0;
     endcase
   end
@@ -350,13 +352,6 @@ module vtnr_input
       S_DROP: begin
         if (accept && beat_last) begin
           state_nxt = drop_last_r ? S_IDLE : S_FRAME;
-        end else if (beat_valid && beat_user) begin
-          if (drop_last_r) begin
-            state_nxt = S_IDLE;
-          end else begin
-            state_nxt      = S_FILL;
-            fill_frame_nxt = 1'b1;
-          end
         end
       end
 
@@ -428,12 +423,18 @@ module vtnr_input
     end
   end
 
+  // slots 6 and 7 do not exist and read zero
+  always_comb begin
+    slot_base_table                = '0;
+    slot_base_table[NUM_SLOTS-1:0] = ctx.cfg.slot_base;
+  end
+
   // decimated line address
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_addr_r <= '0;
     end else if (state_r == S_LOAD) begin
-      dec_addr_r <= {ctx.cfg.slot_base[ctx.slot] + PAGE_W'(ctx.geom.dec_offset), PAGE_BITS'(0)};
+      dec_addr_r <= {slot_base_table[ctx.slot] + PAGE_W'(ctx.geom.dec_offset), PAGE_BITS'(0)};
     end else if (write_pixel && dec_line_end) begin
       dec_addr_r <= dec_addr_r + ADDR_W'({frm_dec_stride_r, 5'b0});
     end
@@ -564,6 +565,7 @@ module vtnr_input
       px_row_r.by           <= by_r;
       px_row_r.rowseq       <= rowseq_r;
       px_row_r.lb_line      <= ring_row_r;
+      px_row_r.dec_group    <= row_seq_r[DEC_GROUP_W+1:2];
       px_row_r.frame_last   <= (by_r == frm_blocks_y_m1_r);
       px_bx_r               <= frm_block16_r ? BX_W'(x_r >> 4) : BX_W'(x_r >> 3);
       px_block_first_r      <= frm_block16_r ? (x_r[3:0] == '0) : (x_r[2:0] == '0);
@@ -701,16 +703,17 @@ module vtnr_input
       .i_line_weight  (px_dec_weight_r),
       .i_line_end     (px_line_end_r),
       .i_req          (px_dec_req_r),
+      .i_ctx          (px_row_r.ctx),
+      .i_group        (px_line_seq_r[DEC_GROUP_W+1:2]),
       .o_req_valid    (o_dec_req_valid),
       .i_req_ready    (i_dec_req_ready),
       .o_req          (o_dec_req),
       .o_data_valid   (o_dec_data_valid),
       .i_data_ready   (i_dec_data_ready),
-      .o_data         (o_dec_data)
+      .o_data         (o_dec_data),
+      .o_cur_valid    (o_cur_dec_valid),
+      .o_cur          (o_cur_dec)
   );
-
-  assign o_cur_dec_valid = 1'b0;
-  assign o_cur_dec       = '0;
 
   // ===========================================================================
   // Assertions

@@ -23,6 +23,8 @@ module vtnr_input_dec
     input logic [2:0] i_line_weight,  // times this line counts on an output line
     input logic i_line_end,  // x = W-1
     input dma_wr_req_t i_req,  // request of this decimated line, at its line end
+    input logic [CTX_W-1:0] i_ctx,
+    input logic [DEC_GROUP_W-1:0] i_group,  // ring group of the decimated line
 
     // DMA write requester
     output logic                     o_req_valid,
@@ -30,7 +32,11 @@ module vtnr_input_dec
     output dma_wr_req_t              o_req,
     output logic                     o_data_valid,
     input  logic                     i_data_ready,
-    output logic        [WORD_W-1:0] o_data
+    output logic        [WORD_W-1:0] o_data,
+
+    // the same beats to the coarse estimator, never stalled
+    output logic      o_cur_valid,
+    output dec_beat_t o_cur
 );
 
   localparam int unsigned COLUMNS = MAX_WIDTH / DEC_FACTOR;
@@ -59,6 +65,8 @@ module vtnr_input_dec
   logic        [             2:0]              s2_weight_r;
   logic        [    COLUMN_W-1:0]              s2_column_r;
   logic                                        s2_line_end_r;
+  logic        [       CTX_W-1:0]              s2_ctx_r;
+  logic        [ DEC_GROUP_W-1:0]              s2_group_r;
 
   logic                                        s3_valid_r;
   logic        [ GROUP_SUM_W-1:0]              s3_group_sum_r;
@@ -67,12 +75,16 @@ module vtnr_input_dec
   logic        [             2:0]              s3_weight_r;
   logic        [    COLUMN_W-1:0]              s3_column_r;
   logic                                        s3_line_end_r;
+  logic        [       CTX_W-1:0]              s3_ctx_r;
+  logic        [ DEC_GROUP_W-1:0]              s3_group_r;
 
   logic                                        s4_valid_r;
   logic        [       ACC_W-1:0]              s4_sum_r;
   logic                                        s4_line_out_r;
   logic        [    COLUMN_W-1:0]              s4_column_r;
   logic                                        s4_line_end_r;
+  logic        [       CTX_W-1:0]              s4_ctx_r;
+  logic        [ DEC_GROUP_W-1:0]              s4_group_r;
 
   logic        [     PIXEL_W-1:0]              sample;
   logic        [      LANE_W-1:0]              lane;
@@ -80,6 +92,8 @@ module vtnr_input_dec
   logic                                        line_push;
   logic        [STRIP_PIXELS-1:0][PIXEL_W-1:0] beat_r;
   logic        [STRIP_PIXELS-1:0][PIXEL_W-1:0] beat_word;
+  logic                                        cur_valid_r;
+  dec_beat_t                                   cur_r;
 
   logic                                        data_ready;
   logic        [DATA_COUNT_W-1:0]              data_count;
@@ -164,6 +178,8 @@ module vtnr_input_dec
       s2_weight_r     <= i_line_out ? i_line_weight : 3'd1;
       s2_column_r     <= COLUMN_W'(i_column);
       s2_line_end_r   <= i_line_end;
+      s2_ctx_r        <= i_ctx;
+      s2_group_r      <= i_group;
     end
   end
 
@@ -176,6 +192,8 @@ module vtnr_input_dec
       s3_weight_r    <= s2_weight_r;
       s3_column_r    <= s2_column_r;
       s3_line_end_r  <= s2_line_end_r;
+      s3_ctx_r       <= s2_ctx_r;
+      s3_group_r     <= s2_group_r;
     end
   end
 
@@ -186,6 +204,8 @@ module vtnr_input_dec
       s4_line_out_r <= s3_line_out_r;
       s4_column_r   <= s3_column_r;
       s4_line_end_r <= s3_line_end_r;
+      s4_ctx_r      <= s3_ctx_r;
+      s4_group_r    <= s3_group_r;
     end
   end
 
@@ -217,6 +237,31 @@ module vtnr_input_dec
       beat_r <= beat_word;
     end
   end
+
+  // ===========================================================================
+  // Current decimated beats
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+    end else begin
+      cur_valid_r <= beat_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_push) begin
+      cur_r.ctx   <= s4_ctx_r;
+      cur_r.group <= s4_group_r;
+      cur_r.beat  <= DEC_BEAT_W'(s4_column_r >> LANE_W);
+      cur_r.last  <= s4_line_end_r;
+      cur_r.data  <= beat_word;
+    end
+  end
+
+  assign o_cur_valid = cur_valid_r;
+  assign o_cur       = cur_r;
 
   // ===========================================================================
   // Data and request FIFOs
@@ -279,6 +324,45 @@ module vtnr_input_dec
   ));
   a_column_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (32'(i_column) < COLUMNS));
+
+  // beat and group order of the current decimated lines
+  logic                   cur_seen_r;
+  logic [      CTX_W-1:0] prev_ctx_r;
+  logic [DEC_GROUP_W-1:0] prev_group_r;
+  logic [ DEC_BEAT_W-1:0] prev_beat_r;
+  logic                   prev_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_seen_r <= 1'b0;
+    end else if (cur_valid_r) begin
+      cur_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cur_valid_r) begin
+      prev_ctx_r   <= cur_r.ctx;
+      prev_group_r <= cur_r.group;
+      prev_beat_r  <= cur_r.beat;
+      prev_last_r  <= cur_r.last;
+    end
+  end
+
+  a_cur_beat_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_valid_r && cur_seen_r && !prev_last_r |->
+      cur_r.ctx == prev_ctx_r && cur_r.group == prev_group_r && cur_r.beat == prev_beat_r + 1'b1);
+  a_cur_line_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_valid_r && (!cur_seen_r || prev_last_r) |-> cur_r.beat == '0);
+  a_cur_next_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_valid_r && cur_seen_r && prev_last_r && cur_r.ctx == prev_ctx_r
+      |-> cur_r.group == prev_group_r + 1'b1);
+  a_cur_frame_first_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_valid_r && cur_seen_r && prev_last_r && cur_r.ctx != prev_ctx_r |-> !cur_r.group[0]);
 `endif
 
 endmodule

@@ -18,22 +18,34 @@ module vtnr_linebuf
 );
 
   localparam int unsigned PORT_W = $clog2(LB_PORTS);
+  localparam int unsigned PORT_ENTRIES = 2 ** PORT_W;
 
-  logic    [ LB_PORTS-1:0] grant;
-  logic    [   PORT_W-1:0] grant_index;
-  logic    [   PORT_W-1:0] last_r;
-  logic                    taken;
-  lb_req_t                 req;
-  logic                    ram_en_r;
-  lb_req_t                 ram_req_r;
-  logic    [LB_ADDR_W-1:0] ram_addr;
-  logic    [   WORD_W-1:0] ram_rdata;
-  logic    [ LB_PORTS-1:0] read_stage1_r;
-  logic    [ LB_PORTS-1:0] read_stage2_r;
+  logic    [    LB_PORTS-1:0] grant;
+  logic    [      PORT_W-1:0] grant_index;
+  logic    [      PORT_W-1:0] last_r;
+  logic                       taken;
+  lb_req_t                    req;
+  logic    [PORT_ENTRIES-1:0] valid_table;
+  lb_req_t [PORT_ENTRIES-1:0] req_table;
+  logic                       ram_en_r;
+  lb_req_t                    ram_req_r;
+  logic    [   LB_ADDR_W-1:0] ram_addr;
+  logic    [      WORD_W-1:0] ram_rdata;
+  logic    [    LB_PORTS-1:0] read_stage1_r;
+  logic    [    LB_PORTS-1:0] read_stage2_r;
 
   // ===========================================================================
   // Round-robin arbiter
   // ===========================================================================
+
+  // Port index 7 does not exist. It reads as an idle port so that every
+  // index of the tables is defined.
+  always_comb begin
+    valid_table               = '0;
+    valid_table[LB_PORTS-1:0] = i_req_valid;
+    req_table                 = '0;
+    req_table[LB_PORTS-1:0]   = i_req;
+  end
 
   // The port after the last one granted has the highest priority.
   always_comb begin
@@ -45,7 +57,7 @@ module vtnr_linebuf
       if (port >= LB_PORTS) begin
         port = port - LB_PORTS;
       end
-      if (i_req_valid[port]) begin
+      if (valid_table[PORT_W'(port)]) begin
         grant       = '0;
         grant[port] = 1'b1;
         grant_index = PORT_W'(port);
@@ -55,7 +67,7 @@ module vtnr_linebuf
 
   assign o_req_ready = grant;
   assign taken       = |grant;
-  assign req         = i_req[grant_index];
+  assign req         = req_table[grant_index];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

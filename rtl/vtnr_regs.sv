@@ -124,8 +124,8 @@ module vtnr_regs
   logic [ NUM_EVENTS-1:0]                 irq_enable_nxt;
   logic                                   irq_r;
 
-  logic [  NUM_SLOTS-1:0][APB_DATA_W-1:0] slot_lo_value;
-  logic [  NUM_SLOTS-1:0][APB_DATA_W-1:0] slot_hi_value;
+  logic [  2**SLOT_W-1:0][APB_DATA_W-1:0] slot_lo_value;
+  logic [  2**SLOT_W-1:0][APB_DATA_W-1:0] slot_hi_value;
 
   // ===========================================================================
   // Address decode
@@ -160,9 +160,16 @@ module vtnr_regs
   // Register images
   // ===========================================================================
 
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_value
-    assign slot_lo_value[s] = {cfg_r.slot_base[s][BASE_LO_W-1:0], PAGE_BITS'(0)};
-    assign slot_hi_value[s] = APB_DATA_W'(cfg_r.slot_base[s][PAGE_W-1:BASE_LO_W]);
+  // Slot indexes 6 and 7 are not decoded. Their images read zero so that
+  // every index of the table is defined.
+  for (genvar s = 0; s < 2 ** SLOT_W; s++) begin : g_slot_value
+    if (s < NUM_SLOTS) begin : g_slot
+      assign slot_lo_value[s] = {cfg_r.slot_base[s][BASE_LO_W-1:0], PAGE_BITS'(0)};
+      assign slot_hi_value[s] = APB_DATA_W'(cfg_r.slot_base[s][PAGE_W-1:BASE_LO_W]);
+    end else begin : g_pad
+      assign slot_lo_value[s] = '0;
+      assign slot_hi_value[s] = '0;
+    end
   end
 
   always_comb begin

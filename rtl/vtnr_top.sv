@@ -698,4 +698,153 @@ module vtnr_top
     .o_frame_emitted_ctx (frame_emitted_ctx)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int unsigned RD_COUNT_W = $clog2(MAX_RD_OUTSTANDING + 2);
+  localparam int unsigned WR_COUNT_W = $clog2(MAX_WR_OUTSTANDING + 2);
+
+  // reset state of the ports
+  a_reset_outputs_low :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_s_axis_tready && !o_m_axis_tvalid && !o_m_axi_awvalid && !o_m_axi_wvalid
+      && !o_m_axi_arvalid && !o_m_axi_bready && !o_m_axi_rready && !o_irq);
+
+  // video out handshake
+  a_video_out_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid
+      && $stable(o_m_axis_tdata) && $stable(o_m_axis_tuser) && $stable(o_m_axis_tlast));
+
+  // Frames leave in the order their first rows are filtered, so a queue of
+  // context tags taken from those rows names the frame at the output.
+  logic [NUM_CTX-1:0][CTX_W-1:0] out_ctx_q;
+  logic [CTX_W-1:0]              out_ctx_wr_r;
+  logic [CTX_W-1:0]              out_ctx_rd_r;
+  logic [CTX_W:0]                out_ctx_count_r;
+  logic [CTX_W-1:0]              out_ctx;
+  logic [CTX_W-1:0]              out_ctx_done_r;
+  logic [DIM_W-1:0]              out_width;
+  logic [DIM_W-1:0]              out_height;
+  logic [DIM_W-1:0]              out_x_r;
+  logic [DIM_W-1:0]              out_y_r;
+  logic                          out_take;
+  logic                          out_row_first;
+  logic                          out_frame_last;
+
+  assign out_take       = o_m_axis_tvalid && i_m_axis_tready;
+  assign out_row_first  = row_filtered && (row_filtered_info.by == '0);
+  assign out_ctx        = out_ctx_q[out_ctx_rd_r];
+  assign out_width      = ctx_table[out_ctx].cfg.width;
+  assign out_height     = ctx_table[out_ctx].cfg.height;
+  assign out_frame_last = (out_x_r == out_width - 1'b1) && (out_y_r == out_height - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_ctx_wr_r    <= '0;
+      out_ctx_rd_r    <= '0;
+      out_ctx_count_r <= '0;
+      out_ctx_done_r  <= '0;
+      out_x_r         <= '0;
+      out_y_r         <= '0;
+    end else begin
+      if (out_row_first) begin
+        out_ctx_wr_r <= out_ctx_wr_r + 1'b1;
+      end
+      if (out_take && out_frame_last) begin
+        out_ctx_rd_r   <= out_ctx_rd_r + 1'b1;
+        out_ctx_done_r <= out_ctx;
+      end
+      out_ctx_count_r <= out_ctx_count_r + (CTX_W + 1)'(out_row_first)
+                       - (CTX_W + 1)'(out_take && out_frame_last);
+      if (out_take) begin
+        if (out_x_r == out_width - 1'b1) begin
+          out_x_r <= '0;
+          out_y_r <= out_frame_last ? '0 : out_y_r + 1'b1;
+        end else begin
+          out_x_r <= out_x_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_row_first) begin
+      out_ctx_q[out_ctx_wr_r] <= row_filtered_info.ctx;
+    end
+  end
+
+  a_video_out_frame_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid |-> out_ctx_count_r != '0);
+  a_video_out_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_row_first |-> 32'(out_ctx_count_r) < NUM_CTX);
+  a_video_out_tuser :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid |-> o_m_axis_tuser == ((out_x_r == '0) && (out_y_r == '0)));
+  a_video_out_tlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid |-> o_m_axis_tlast == (out_x_r == out_width - 1'b1));
+  a_video_out_frame_emitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_take && out_frame_last |=> frame_emitted && frame_emitted_ctx == out_ctx_done_r);
+
+  // AXI4 bursts outstanding
+  logic [RD_COUNT_W-1:0] rd_outstanding_r;
+  logic [WR_COUNT_W-1:0] wr_outstanding_r;
+  logic                  ar_take;
+  logic                  r_last_take;
+  logic                  aw_take;
+  logic                  b_take;
+
+  assign ar_take     = o_m_axi_arvalid && i_m_axi_arready;
+  assign r_last_take = i_m_axi_rvalid && o_m_axi_rready && i_m_axi_rlast;
+  assign aw_take     = o_m_axi_awvalid && i_m_axi_awready;
+  assign b_take      = i_m_axi_bvalid && o_m_axi_bready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_outstanding_r <= '0;
+      wr_outstanding_r <= '0;
+    end else begin
+      rd_outstanding_r <= rd_outstanding_r + RD_COUNT_W'(ar_take) - RD_COUNT_W'(r_last_take);
+      wr_outstanding_r <= wr_outstanding_r + WR_COUNT_W'(aw_take) - WR_COUNT_W'(b_take);
+    end
+  end
+
+  a_axi_rd_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(rd_outstanding_r) <= MAX_RD_OUTSTANDING);
+  a_axi_wr_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(wr_outstanding_r) <= MAX_WR_OUTSTANDING);
+  a_axi_r_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_last_take |-> rd_outstanding_r != '0);
+  a_axi_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_take |-> wr_outstanding_r != '0);
+
+  // AXI4 manager channels held until taken
+  a_axi_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid
+      && $stable(o_m_axi_awid) && $stable(o_m_axi_awaddr) && $stable(o_m_axi_awlen)
+      && $stable(o_m_axi_awsize) && $stable(o_m_axi_awburst) && $stable(o_m_axi_awlock)
+      && $stable(o_m_axi_awcache) && $stable(o_m_axi_awprot) && $stable(o_m_axi_awqos));
+  a_axi_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid
+      && $stable(o_m_axi_wdata) && $stable(o_m_axi_wstrb) && $stable(o_m_axi_wlast));
+  a_axi_ar_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axi_arvalid && !i_m_axi_arready |=> o_m_axi_arvalid
+      && $stable(o_m_axi_arid) && $stable(o_m_axi_araddr) && $stable(o_m_axi_arlen)
+      && $stable(o_m_axi_arsize) && $stable(o_m_axi_arburst) && $stable(o_m_axi_arlock)
+      && $stable(o_m_axi_arcache) && $stable(o_m_axi_arprot) && $stable(o_m_axi_arqos));
+`endif
+
 endmodule
