@@ -212,8 +212,10 @@ module vtnr_cache_port
   logic       fail_poison;
   logic [1:0] bank_poison;
 
-  assign fail_poison    = i_slot_commit[look_slot_r].failed &&
-                          (look_block_row_r >= i_slot_commit[look_slot_r].fail_row);
+  slot_commit_t look_commit;
+
+  assign look_commit    = slot_commit_of(i_slot_commit, look_slot_r);
+  assign fail_poison    = look_commit.failed && (look_block_row_r >= look_commit.fail_row);
   assign bank_poison[0] = i_tile_poison[0] || fail_poison;
   assign bank_poison[1] = i_tile_poison[1] || fail_poison;
 

@@ -140,7 +140,7 @@ module vtnr_confidence
     if (advance) begin
       product_desc_r <= desc_r;
       product_r      <= PRODUCT_W'(excl_mult) * PRODUCT_W'(desc_r.dev_sum);
-      avail_r        <= ref_avail;
+      avail_r        <= ref_avail & ~desc_r.failed;
       cut_fraction_r <= cut_fraction;
     end
   end
@@ -197,7 +197,7 @@ module vtnr_confidence
     field_out.row_last    = test_desc_r.row_last;
     field_out.frame_last  = test_desc_r.frame_last;
     field_out.entry.vec   = test_desc_r.vec;
-    field_out.entry.valid = test_desc_r.vec_valid;
+    field_out.entry.valid = test_desc_r.vec_valid & ~test_desc_r.failed;
   end
 
   vtnr_fifo #(

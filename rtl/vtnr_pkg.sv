@@ -458,6 +458,31 @@ package vtnr_pkg;
     endcase
   endfunction
 
+  // Slot-indexed reads go through these, padded to 2^SLOT_W entries, so an
+  // index past the last slot reads zero instead of an undefined value.
+  function automatic logic [PAGE_W-1:0] slot_base_of(input cfg_t cfg,
+                                                     input logic [SLOT_W-1:0] slot);
+    logic [2**SLOT_W-1:0][PAGE_W-1:0] bases;
+    bases                = '0;
+    bases[NUM_SLOTS-1:0] = cfg.slot_base;
+    return bases[slot];
+  endfunction
+
+  function automatic slot_commit_t slot_commit_of(input slot_commit_t [NUM_SLOTS-1:0] commit,
+                                                  input logic [SLOT_W-1:0] slot);
+    slot_commit_t [2**SLOT_W-1:0] padded;
+    padded                = '0;
+    padded[NUM_SLOTS-1:0] = commit;
+    return padded[slot];
+  endfunction
+
+  function automatic logic slot_flag_of(input logic [NUM_SLOTS-1:0] flags,
+                                        input logic [SLOT_W-1:0] slot);
+    logic [2**SLOT_W-1:0] padded;
+    padded = (2**SLOT_W)'(flags);
+    return padded[slot];
+  endfunction
+
   // geometry of one register set, registered by its user before use
   function automatic geom_t geom_of(input cfg_t cfg);
     geom_t                      geom;

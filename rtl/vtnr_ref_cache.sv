@@ -324,7 +324,8 @@ module vtnr_ref_cache
     demand_bank = !look_miss[owner_r][0];
     demand_valid = owner_valid_r && (look_miss[owner_r] != '0);
     demand_ready = !look_tag[owner_r][demand_bank].pending &&
-                   (i_slot_commit[look_slot[owner_r]].pix_rows > look_block_row[owner_r]);
+                   (slot_commit_of(i_slot_commit, look_slot[owner_r]).pix_rows >
+                    look_block_row[owner_r]);
     demand_issue = demand_valid && demand_ready && path_room;
   end
 
@@ -343,7 +344,7 @@ module vtnr_ref_cache
       end
     end
     post_skip  = post_present || tag_r[post_bank][post_set].pending || post_protected ||
-                 (i_slot_commit[post_slot].pix_rows <= post_block_row);
+                 (slot_commit_of(i_slot_commit, post_slot).pix_rows <= post_block_row);
     post_issue = post_valid && !post_skip && !demand_issue && path_room;
     post_done = post_valid && (post_skip || post_issue);
   end
@@ -393,7 +394,7 @@ module vtnr_ref_cache
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         for (int s = 0; s < SETS; s++) begin
-          if (slot_restart[tag_r[b][s].slot]) begin
+          if (slot_flag_of(slot_restart, tag_r[b][s].slot)) begin
             tag_r[b][s].valid <= 1'b0;
           end
         end
@@ -454,7 +455,7 @@ module vtnr_ref_cache
       line_frame_r <= i_ctx_table[addr_ctx_r].frame;
       line_index_r <= LINE_IDX_W'(addr_strip_r) * LINE_IDX_W'(i_ctx_table[addr_ctx_r].geom.height_pad) +
                       LINE_IDX_W'({addr_row_r, 3'b000});
-      line_base_r <= i_ctx_table[addr_ctx_r].cfg.slot_base[addr_slot_r];
+      line_base_r <= slot_base_of(i_ctx_table[addr_ctx_r].cfg, addr_slot_r);
     end
   end
 

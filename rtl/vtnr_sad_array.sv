@@ -11,14 +11,14 @@ module vtnr_sad_array
     input logic i_rst_n,
 
     // one slice of a candidate, driven straight from flops
-    input logic                                         i_valid,
-    input logic                                         i_first,
-    input logic                                         i_last,
-    input logic [                TAG_W-1:0]             i_tag,
-    input logic [                      1:0]             i_fx,
-    input logic [                      1:0]             i_fy,
-    input logic [            SAD_UNITS-1:0][PIXEL_W-1:0] i_cur,
-    input logic [SAD_UNITS-1:0][      3:0][PIXEL_W-1:0] i_ref,  // A, B, C, D per unit
+    input logic                                           i_valid,
+    input logic                                           i_first,
+    input logic                                           i_last,
+    input logic [    TAG_W-1:0]                           i_tag,
+    input logic [          1:0]                           i_fx,
+    input logic [          1:0]                           i_fy,
+    input logic [SAD_UNITS-1:0][PIXEL_W-1:0]              i_cur,
+    input logic [SAD_UNITS-1:0][        3:0][PIXEL_W-1:0] i_ref,    // A, B, C, D per unit
 
     // candidate cost, SAD_LATENCY cycles after its last slice
     output logic             o_valid,
@@ -34,21 +34,21 @@ module vtnr_sad_array
   localparam int unsigned TREE_SUM_W = GROUP_SUM_W + $clog2(GROUPS);
 
   typedef struct packed {
-    logic             valid;
     logic             first;
     logic             last;
     logic [TAG_W-1:0] tag;
   } ctl_t;
 
-  ctl_t                                            ctl_r             [SAD_LATENCY];
+  logic [SAD_LATENCY-1:0]                                 valid_r;
+  ctl_t                                                   ctl_r      [SAD_LATENCY];
 
-  logic [        3:0][ WEIGHT_W-1:0]               weight;
-  logic [SAD_UNITS-1:0][PIXEL_W-1:0]               cur_s1_r;
-  logic [SAD_UNITS-1:0][1:0][PRODUCT_W-1:0]        pair_s1_r;
-  logic [SAD_UNITS-1:0][PIXEL_W-1:0]               diff_s2_r;
-  logic [   GROUPS-1:0][GROUP_SUM_W-1:0]           group_s3_r;
-  logic [ TREE_SUM_W-1:0]                          tree_s4_r;
-  logic [      SAD_W-1:0]                          acc_r;
+  logic [            3:0][   WEIGHT_W-1:0]                weight;
+  logic [  SAD_UNITS-1:0][    PIXEL_W-1:0]                cur_s1_r;
+  logic [  SAD_UNITS-1:0][            1:0][PRODUCT_W-1:0] pair_s1_r;
+  logic [  SAD_UNITS-1:0][    PIXEL_W-1:0]                diff_s2_r;
+  logic [     GROUPS-1:0][GROUP_SUM_W-1:0]                group_s3_r;
+  logic [ TREE_SUM_W-1:0]                                 tree_s4_r;
+  logic [      SAD_W-1:0]                                 acc_r;
 
   // ===========================================================================
   // Control pipeline
@@ -57,12 +57,12 @@ module vtnr_sad_array
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 0; stage < SAD_LATENCY; stage++) begin
-        ctl_r[stage].valid <= 1'b0;
+        valid_r[stage] <= 1'b0;
       end
     end else begin
-      ctl_r[0].valid <= i_valid;
+      valid_r[0] <= i_valid;
       for (int stage = 1; stage < SAD_LATENCY; stage++) begin
-        ctl_r[stage].valid <= ctl_r[stage-1].valid;
+        valid_r[stage] <= valid_r[stage-1];
       end
     end
   end
@@ -83,10 +83,10 @@ module vtnr_sad_array
   // ===========================================================================
 
   always_comb begin
-    weight[0] = WEIGHT_W'((3'd4 - 3'(i_fx)) * (3'd4 - 3'(i_fy)));
-    weight[1] = WEIGHT_W'(3'(i_fx) * (3'd4 - 3'(i_fy)));
-    weight[2] = WEIGHT_W'((3'd4 - 3'(i_fx)) * 3'(i_fy));
-    weight[3] = WEIGHT_W'(3'(i_fx) * 3'(i_fy));
+    weight[0] = (WEIGHT_W'(4) - WEIGHT_W'(i_fx)) * (WEIGHT_W'(4) - WEIGHT_W'(i_fy));
+    weight[1] = WEIGHT_W'(i_fx) * (WEIGHT_W'(4) - WEIGHT_W'(i_fy));
+    weight[2] = (WEIGHT_W'(4) - WEIGHT_W'(i_fx)) * WEIGHT_W'(i_fy);
+    weight[3] = WEIGHT_W'(i_fx) * WEIGHT_W'(i_fy);
   end
 
   always_ff @(posedge i_clk) begin
@@ -107,8 +107,8 @@ module vtnr_sad_array
 
   always_ff @(posedge i_clk) begin
     logic [PRODUCT_W-1:0] total;
-    logic [PIXEL_W-1:0]   sample;
-    if (ctl_r[0].valid) begin
+    logic [  PIXEL_W-1:0] sample;
+    if (valid_r[0]) begin
       for (int unit = 0; unit < SAD_UNITS; unit++) begin
         total  = pair_s1_r[unit][0] + pair_s1_r[unit][1] + PRODUCT_W'(8);
         sample = PIXEL_W'(total >> 4);
@@ -124,7 +124,7 @@ module vtnr_sad_array
 
   always_ff @(posedge i_clk) begin
     logic [GROUP_SUM_W-1:0] sum;
-    if (ctl_r[1].valid) begin
+    if (valid_r[1]) begin
       for (int group = 0; group < GROUPS; group++) begin
         sum = '0;
         for (int unit = 0; unit < GROUP_SIZE; unit++) begin
@@ -137,7 +137,7 @@ module vtnr_sad_array
 
   always_ff @(posedge i_clk) begin
     logic [TREE_SUM_W-1:0] sum;
-    if (ctl_r[2].valid) begin
+    if (valid_r[2]) begin
       sum = '0;
       for (int group = 0; group < GROUPS; group++) begin
         sum = sum + TREE_SUM_W'(group_s3_r[group]);
@@ -151,12 +151,12 @@ module vtnr_sad_array
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (ctl_r[3].valid) begin
+    if (valid_r[3]) begin
       acc_r <= (ctl_r[3].first ? '0 : acc_r) + SAD_W'(tree_s4_r);
     end
   end
 
-  assign o_valid = ctl_r[SAD_LATENCY-1].valid && ctl_r[SAD_LATENCY-1].last;
+  assign o_valid = valid_r[SAD_LATENCY-1] && ctl_r[SAD_LATENCY-1].last;
   assign o_tag   = ctl_r[SAD_LATENCY-1].tag;
   assign o_sad   = acc_r;
 
