@@ -114,12 +114,17 @@ module tb_model_check;
   // Full frames through the public interface
   // ===========================================================================
 
-  task automatic run_clean(string name, vtnr_model_cfg cfg, bit estimators = 1'b0);
-    vtnr_model       model = new();
-    vtnr_model_frame f;
-    bit              more;
-    int              fd;
-    int              popped = 0;
+  task automatic run_clean(string name, vtnr_model_cfg cfg, bit estimators = 1'b0,
+                           int read_errors = 0);
+    vtnr_model         model = new();
+    vtnr_model_frame   f;
+    bit                more;
+    int                fd;
+    int                popped = 0;
+    longint unsigned   error_at;
+    longint unsigned   region_at;
+    int unsigned       region_bytes;
+    vtnr_model::geom_t geom = vtnr_model::geom_of(cfg);
 
     model.estimators_present = estimators;
     model.stats_present      = estimators;
@@ -127,8 +132,31 @@ module tb_model_check;
     fd                       = open_dump({name, ".txt"});
     $fwrite(fd, "run width %0d height %0d depth %0d block16 %0d hist %0d weight %0d range %0d ",
             width, height, depth, cfg.block16, cfg.hist_depth, cfg.weight, cfg.search_range);
-    $fwrite(fd, "penalty %0d excl %0d cut %0d estimators %0d\n", cfg.penalty, cfg.excl_mult,
-            cfg.cut_fraction, estimators);
+    $fwrite(fd, "penalty %0d excl %0d cut %0d estimators %0d base %0d step %0d\n", cfg.penalty,
+            cfg.excl_mult, cfg.cut_fraction, estimators, cfg.slot_base[0],
+            cfg.slot_base[1] - cfg.slot_base[0]);
+
+    // one failed byte each in the frame, decimated or field region of a slot,
+    // listed for the replay
+    for (int e = 0; e < read_errors; e++) begin
+      case (e % 3)
+        0: begin
+          region_at    = 0;
+          region_bytes = geom.strips * geom.height_pad * 32;
+        end
+        1: begin
+          region_at    = geom.frame_pages * 4096;
+          region_bytes = geom.dec_height * geom.dec_stride * 32;
+        end
+        default: begin
+          region_at    = (geom.frame_pages + geom.dec_pages) * 4096;
+          region_bytes = geom.blocks_x * geom.blocks_y * 16;
+        end
+      endcase
+      error_at = cfg.slot_base[e%6] + region_at + $urandom_range(0, region_bytes - 1);
+      model.add_read_error(error_at, error_at + 1, 2);
+      $fwrite(fd, "error %0d\n", error_at);
+    end
     model.write_live(cfg);
     model.write_commit();
     model.write_enable(1'b1);
@@ -143,6 +171,9 @@ module tb_model_check;
     while (more) begin
       dump_frame(fd, f);
       if (estimators) begin
+        $fwrite(fd, "failed %0d %0d %0d %0d %0d\noptional %0d\n", f.read_failed,
+                f.read_fail_block[0], f.read_fail_block[1], f.read_fail_block[2],
+                f.read_fail_block[3], f.events_optional);
         $fwrite(fd, "scene %0d\ndev", f.scene_cut);
         foreach (f.block_dev[b]) $fwrite(fd, " %0d", f.block_dev[b]);
         $fwrite(fd, "\nsad");
@@ -318,6 +349,8 @@ module tb_model_check;
     cfg.excl_mult    = 24;
     cfg.cut_fraction = 64;
     run_clean("motion8", cfg, 1'b1);
+    run_clean("errors8", cfg, 1'b1, 6);
+    run_clean("errors16", make_cfg(1'b1, 5, 256), 1'b1, 6);
     run_shapes("shapes", seed[0]);
     run_warp("warp");
     run_median("median");

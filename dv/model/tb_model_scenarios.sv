@@ -418,6 +418,193 @@ module tb_model_scenarios;
   endtask
 
   // ===========================================================================
+  // Search windows and failed references
+  // ===========================================================================
+
+  function automatic vtnr_model motion_model(vtnr_model_cfg cfg);
+    vtnr_model model = new();
+    model.estimators_present = 1'b1;
+    model.stats_present      = 1'b1;
+    model.write_live(cfg);
+    model.write_commit();
+    model.write_enable(1'b1);
+    return model;
+  endfunction
+
+  // One failed byte at the end of decimated line 10 fails the whole line, and
+  // the band reaches it from block row 1 at C = 4 and from block row 2 at C = 1.
+  task automatic decimated_band();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    image_t          image;
+    longint unsigned line;
+    int unsigned     ranges           [2] = '{16, 4};
+    int unsigned     first            [2] = '{16, 32};
+    int unsigned     blk;
+
+    scenario       = "decimated band";
+    cfg.width      = 256;
+    cfg.hist_depth = 2;
+    image          = texture_image(256, SIZE, 0, 0, 3);
+
+    // 256 x 64 at 16x16: 8 frame pages, decimated stride 4 beats
+    line           = cfg.slot_base[0] + 8 * 4096 + 10 * 4 * 32 + 3 * 32 + 5;
+    for (int r = 0; r < 2; r++) begin
+      cfg.search_range = ranges[r];
+      model = motion_model(cfg);
+      model.add_read_error(line, line + 1, 2);
+      send_frame(model, image, 256, SIZE);
+      send_frame(model, image, 256, SIZE);
+      void'(pop(model));
+      f = pop(model);
+      expect_int($sformatf("range %0d failed references", ranges[r]), f.read_failed, 4'b0001);
+      expect_int($sformatf("range %0d first failed block", ranges[r]), f.read_fail_block[0],
+                 first[r]);
+      expect_int($sformatf("range %0d events", ranges[r]), f.events, 7'h49);
+      expect_int($sformatf("range %0d blocks counted", ranges[r]), f.stats[70], first[r]);
+      blk = first[r];
+      expect_int($sformatf("range %0d compared before", ranges[r]), f.vectors_to_compare(blk - 1),
+                 4'b0001);
+      expect_int($sformatf("range %0d compared from", ranges[r]), f.vectors_to_compare(blk), 0);
+      expect_int($sformatf("range %0d undefined x", ranges[r]), f.field_vx[blk][0], 0);
+      expect_int($sformatf("range %0d undefined y", ranges[r]), f.field_vy[blk][0], 0);
+    end
+  endtask
+
+  // Content moves 7 lines up at range 6, or 15 columns left at range 14, past
+  // the range, so the coarse vector is 2 or 4 decimated pixels and the centre
+  // is clamped to the range. The window of block 0 then runs to line 24 or
+  // column 32, past the last sample any candidate reads (21 or 29), and just
+  // meets the tile of lines 24 to 31 or of strip 2.
+  task automatic fine_window();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    longint unsigned tile;
+    int              shift_x;
+    int              shift_y;
+
+    scenario       = "fine window";
+    cfg.hist_depth = 2;
+    for (int axis = 0; axis < 2; axis++) begin
+      cfg.search_range = axis == 0 ? 6 : 14;
+      tile = cfg.slot_base[0] + (axis == 0 ? 24 : 2 * SIZE) * 32;
+      for (int run = 0; run < 2; run++) begin
+        model = motion_model(cfg);
+        if (run == 1) model.add_read_error(tile + 7, tile + 8, 3);
+        for (int n = 0; n < 2; n++) begin
+          shift_x = axis == 0 ? 0 : -15 * n;
+          shift_y = axis == 0 ? -7 * n : 0;
+          send_frame(model, texture_image(SIZE, SIZE, shift_x, shift_y, 2), SIZE, SIZE);
+        end
+        void'(pop(model));
+        f = pop(model);
+        if (run == 0) begin
+          expect_int($sformatf("axis %0d failed without the error", axis), f.read_failed, 0);
+        end else begin
+          expect_int($sformatf("axis %0d failed references", axis), f.read_failed, 4'b0001);
+          expect_int($sformatf("axis %0d first failed block", axis), f.read_fail_block[0], 0);
+        end
+      end
+    end
+  endtask
+
+  // A failed byte in the last entry of field row 1 fails the whole row, from
+  // block 4 on. Without v1, reference 2 is predicted from the left block's
+  // final vector, or from zero at the start of a row.
+  task automatic field_band();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    longint unsigned entry;
+    int              step_x;
+    int              step_y;
+
+    scenario       = "field band";
+    cfg.hist_depth = 3;
+    model          = motion_model(cfg);
+
+    // 64 x 64 at 16x16: 2 frame pages and 1 decimated page before the field
+    entry          = cfg.slot_base[1] + 3 * 4096 + (1 * 4 + 3) * 16 + 2;
+    model.add_read_error(entry, entry + 1, 2);
+    for (int n = 0; n < 3; n++)
+      send_frame(model, texture_image(SIZE, SIZE, 4 * n, -4 * n, 5), SIZE, SIZE);
+    void'(pop(model));
+    void'(pop(model));
+    f = pop(model);
+    expect_int("failed references", f.read_failed, 4'b0001);
+    expect_int("first failed block", f.read_fail_block[0], 4);
+    expect_int("events", f.events, 7'h49);
+    for (int blk = 1; blk < 4; blk++) begin
+      expect_int($sformatf("block %0d vector x to frame 0", blk), $signed(f.field_vx[blk][1]), -32);
+      expect_int($sformatf("block %0d vector y to frame 0", blk), $signed(f.field_vy[blk][1]), 32);
+      expect_int($sformatf("block %0d compared", blk), f.vectors_to_compare(blk), 4'b0011);
+    end
+    for (int blk = 4; blk < 16; blk++)
+      expect_int($sformatf("block %0d compared", blk), f.vectors_to_compare(blk), 4'b0010);
+
+    // from zero at block 4, then one quarter pixel at most per block
+    for (int blk = 4; blk < 8; blk++) begin
+      step_x = $signed(f.field_vx[blk][1]) - (blk == 4 ? 0 : $signed(f.field_vx[blk-1][1]));
+      step_y = $signed(f.field_vy[blk][1]) - (blk == 4 ? 0 : $signed(f.field_vy[blk-1][1]));
+      expect_int($sformatf("block %0d step x from its predictor", blk), step_x / 2, 0);
+      expect_int($sformatf("block %0d step y from its predictor", blk), step_y / 2, 0);
+    end
+  endtask
+
+  // Reference 1 lost from block 0 leaves no block available for the cut test,
+  // so unrelated content is not a scene cut and nothing is counted.
+  task automatic failed_availability();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    image_t          noise;
+
+    scenario      = "failed availability";
+    cfg.excl_mult = 4;
+    noise         = noise_image(SIZE, SIZE, 32'hFF);
+    for (int run = 0; run < 2; run++) begin
+      model = motion_model(cfg);
+      if (run == 1) model.add_read_error(cfg.slot_base[2] + 32, cfg.slot_base[2] + 33, 2);
+      for (int n = 0; n < 3; n++) send_frame(model, texture_image(SIZE, SIZE, 0, 0, 9), SIZE, SIZE);
+      send_frame(model, noise, SIZE, SIZE);
+      repeat (3) void'(pop(model));
+      f = pop(model);
+      expect_int($sformatf("run %0d scene cut", run), f.scene_cut, run == 0);
+      if (run == 1) begin
+        expect_int("failed references", f.read_failed, 4'b0001);
+        expect_int("first failed block", f.read_fail_block[0], 0);
+        expect_int("exclusions of index 0", f.stats[64], 0);
+        expect_int("blocks counted", f.stats[70], 0);
+      end
+    end
+  endtask
+
+  // A write error in block row 2 of slot 1 fails decimated lines 8 on, which
+  // the band of block row 1 reaches at C = 4, two rows before the first
+  // failed tile. A poisoned line carries no read response.
+  task automatic failed_slot_band();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    image_t          image = texture_image(SIZE, SIZE, 0, 0, 4);
+
+    scenario       = "failed slot band";
+    cfg.hist_depth = 3;
+    model          = motion_model(cfg);
+    model.add_write_error(cfg.slot_base[1] + 40 * 32, cfg.slot_base[1] + 40 * 32 + 1, 2);
+    for (int n = 0; n < 3; n++) send_frame(model, image, SIZE, SIZE);
+    void'(pop(model));
+    f = pop(model);
+    expect_int("frame 1 failed row", f.write_fail_row, 2);
+    f = pop(model);
+    expect_int("failed references", f.read_failed, 4'b0001);
+    expect_int("first failed block", f.read_fail_block[0], 4);
+    expect_int("events", f.events, 7'h41);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -431,6 +618,11 @@ module tb_model_scenarios;
     write_errors();
     motion();
     scene_cut();
+    decimated_band();
+    fine_window();
+    field_band();
+    failed_availability();
+    failed_slot_band();
 
     if (errors == 0) begin
       $display("TEST PASSED");

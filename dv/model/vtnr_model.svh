@@ -15,6 +15,10 @@ class vtnr_model;
   bit          slot_poison_sets_read_err = 1'b0;
   int unsigned max_width                 = 4096;
   int unsigned max_height                = 4096;
+  // Search changes under study, off by default: bit 0 a 6 x 6 coarse support,
+  // bit 1 a second round-1 centre at the left block's v1, bit 2 a local
+  // exhaustive quarter-pixel search. Any value but 0 departs from the spec.
+  int unsigned search_variant            = 0;
 
   // beats pushed that the block must not have accepted
   int unsigned unexpected_beats;
@@ -28,6 +32,7 @@ class vtnr_model;
   localparam int HISTORY_MAX = 4;
   localparam int BEAT_BYTES = 32;
   localparam int PAGE_BYTES = 4096;
+  localparam int FIELD_BYTES = 16;
   localparam int TILE_LINES = 8;
   localparam int STRIP_PIXELS = 16;
   localparam int WINDOW_SIDE_MAX = 16 + 2 * 16 + 1;
@@ -130,8 +135,7 @@ class vtnr_model;
   // ===========================================================================
 
   protected byte             tile_fail         [ NUM_REFS] [];
-  protected rect_t           searched          [ NUM_REFS] [$           ];
-  protected byte             search_fail       [ NUM_REFS];
+  protected bit              ref_failed        [ NUM_REFS];
 
   // matching windows of the current block
   protected int              window            [ NUM_REFS] [WINDOW_WORDS];
@@ -139,6 +143,10 @@ class vtnr_model;
   protected int              window_x0;
   protected int              window_y0;
   protected int              window_side;
+
+  // final vectors of the block to the left, zero at the start of a row
+  protected int              left_vec_x        [ NUM_REFS];
+  protected int              left_vec_y        [ NUM_REFS];
 
   // ===========================================================================
   // Public interface
@@ -727,14 +735,27 @@ class vtnr_model;
     return r;
   endfunction
 
-  // clamped samples read to match a whole B x B block at one vector
-  protected function rect_t match_source(int x0, int y0, int block, int vx, int vy, geom_t g);
+  // rectangle with each coordinate clamped into the frame, never empty
+  protected function rect_t clamped_rect(int x0, int x1, int y0, int y1, geom_t g);
     rect_t r;
-    r.x0 = clamp(x0 + (vx >>> 2), 0, int'(g.width) - 1);
-    r.x1 = clamp(x0 + block - 1 + (vx >>> 2) + ((vx & 3) != 0 ? 1 : 0), 0, int'(g.width) - 1);
-    r.y0 = clamp(y0 + (vy >>> 2), 0, int'(g.height) - 1);
-    r.y1 = clamp(y0 + block - 1 + (vy >>> 2) + ((vy & 3) != 0 ? 1 : 0), 0, int'(g.height) - 1);
+    r.x0 = clamp(x0, 0, int'(g.width) - 1);
+    r.x1 = clamp(x1, 0, int'(g.width) - 1);
+    r.y0 = clamp(y0, 0, int'(g.height) - 1);
+    r.y1 = clamp(y1, 0, int'(g.height) - 1);
     return r;
+  endfunction
+
+  // Sticky exclusion of reference index k from block b on. READ_ERR is only
+  // optional for references 2 to 4 after a cut, which need not be read at all.
+  protected function void charge(vtnr_model_frame f, int k, byte cause, int b);
+    if (k >= int'(f.num_refs) || ref_failed[k] || cause == FAIL_NONE) return;
+    ref_failed[k]        = 1'b1;
+    f.read_failed[k]     = 1'b1;
+    f.read_fail_block[k] = b;
+    if (cause == FAIL_RANGE || slot_poison_sets_read_err) begin
+      if (k >= 1 && cur_prev_cut) f.events_optional[EV_READ_ERR] = 1'b1;
+      else f.events[EV_READ_ERR] = 1'b1;
+    end
   endfunction
 
   static function int clamp(int value, int low, int high);
@@ -753,8 +774,7 @@ class vtnr_model;
     int                    height = int'(g.height);
     int                    blocks = int'(g.blocks_x * g.blocks_y);
     rect_t                 block_rect;
-    byte                   cause;
-    bit                    failed                                 [NUM_REFS];
+    bit                    band_poisoned;
     bit              [3:0] avail;
     bit              [3:0] sad_excl;
     bit              [3:0] keep;
@@ -800,7 +820,7 @@ class vtnr_model;
 
     // failed tiles of every reference, and reads the block may add
     for (int k = 0; k < NUM_REFS; k++) begin
-      failed[k] = 1'b0;
+      ref_failed[k] = 1'b0;
       f.read_fail_block[k] = 0;
       if (k < int'(f.num_refs)) begin
         tile_failures(k, cur_refs[k], g);
@@ -809,6 +829,10 @@ class vtnr_model;
               (tile_fail[k][t] == FAIL_SLOT && slot_poison_sets_read_err))
           f.events_optional[EV_READ_ERR] = 1'b1;
       end
+    end
+    if (estimators_present && f.num_refs > 0) begin
+      band_poisoned = slot_failed[cur_refs[0].slot] && slot_poison_sets_read_err;
+      if (band_failures(cur_refs[0], g) || band_poisoned) f.events_optional[EV_READ_ERR] = 1'b1;
     end
 
     n_avail    = 0;
@@ -822,6 +846,10 @@ class vtnr_model;
     for (int by = 0; by < int'(g.blocks_y); by++) begin
       left_x = 0;
       left_y = 0;
+      foreach (left_vec_x[k]) begin
+        left_vec_x[k] = 0;
+        left_vec_y[k] = 0;
+      end
       for (int bx = 0; bx < int'(g.blocks_x); bx++) begin
         b = by * int'(g.blocks_x) + bx;
         block_rect.x0 = bx * block;
@@ -844,46 +872,30 @@ class vtnr_model;
         f.block_sum[b] = int'(sum);
         f.block_dev[b] = dev;
 
-        // vectors
+        // vectors, with the search windows charged on the way
         for (int k = 0; k < NUM_REFS; k++) begin
           vec_x[k] = 0;
           vec_y[k] = 0;
           sad[k]   = 0;
-          searched[k].delete();
-          search_fail[k] = FAIL_NONE;
         end
         sad_ok = '0;
         if (estimators_present && f.num_refs > 0) begin
           estimate_block(f, g, bx, by, left_x, left_y, vec_x, vec_y, sad, coarse_x, coarse_y);
           left_x = coarse_x;
           left_y = coarse_y;
+          left_vec_x = vec_x;
+          left_vec_y = vec_y;
           for (int k = 0; k < NUM_REFS; k++) sad_ok[k] = k < int'(f.num_refs);
         end
 
-        // read failures, sticky from the first block in order
-        for (int k = 0; k < int'(f.num_refs); k++) begin
-          if (failed[k]) continue;
-          cause = rect_failure(k, warp_source(block_rect, vec_x[k], vec_y[k]), g);
-          foreach (searched[k][r]) begin
-            byte search_cause = rect_failure(k, searched[k][r], g);
-            if (search_cause > cause) cause = search_cause;
-          end
-          if (search_fail[k] > cause) cause = search_fail[k];
-          if (cause != FAIL_NONE) begin
-            failed[k]            = 1'b1;
-            f.read_failed[k]     = 1'b1;
-            f.read_fail_block[k] = b;
-            // a reference excluded by a scene cut may not be read at all
-            if (cause == FAIL_RANGE || slot_poison_sets_read_err) begin
-              if (k >= 1 && cur_prev_cut) f.events_optional[EV_READ_ERR] = 1'b1;
-              else f.events[EV_READ_ERR] = 1'b1;
-            end
-          end
-        end
+        // warp sources, sticky from the first block in order
+        for (int k = 0; k < int'(f.num_refs); k++)
+        if (!ref_failed[k])
+          charge(f, k, rect_failure(k, warp_source(block_rect, vec_x[k], vec_y[k]), g), b);
 
         // confidence
         for (int k = 0; k < NUM_REFS; k++) begin
-          avail[k] = k < int'(f.num_refs) && !failed[k];
+          avail[k] = k < int'(f.num_refs) && !ref_failed[k];
           sad_excl[k] = avail[k] && sad_ok[k] &&
                         16 * longint'(sad[k]) > longint'(f.cfg.excl_mult) * dev;
           keep[k] = avail[k] && !sad_excl[k] && !(k >= 1 && cur_prev_cut);
@@ -901,13 +913,14 @@ class vtnr_model;
           mean_y_sum += vec_y[0];
         end
 
+        // A vector or SAD from a failed reference is undefined and reads as zero.
         f.keep[b]        = keep;
         f.field_valid[b] = avail;
-        f.sad_valid[b]   = sad_ok;
+        f.sad_valid[b]   = sad_ok & avail;
         for (int k = 0; k < NUM_REFS; k++) begin
-          f.field_vx[b][k] = k < int'(f.num_refs) ? 8'(vec_x[k]) : 8'h00;
-          f.field_vy[b][k] = k < int'(f.num_refs) ? 8'(vec_y[k]) : 8'h00;
-          f.sad[b][k]      = sad[k];
+          f.field_vx[b][k] = avail[k] ? 8'(vec_x[k]) : 8'h00;
+          f.field_vy[b][k] = avail[k] ? 8'(vec_y[k]) : 8'h00;
+          f.sad[b][k]      = avail[k] ? sad[k] : 0;
         end
 
         // median and blend of every block pixel inside the frame

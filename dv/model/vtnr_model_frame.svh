@@ -56,4 +56,15 @@ class vtnr_model_frame;
   // statistics bank as read from the STATS window
   bit               [31:0] stats           [256];
 
+  // ===========================================================================
+  // Field comparison
+  // ===========================================================================
+
+  // Bit k set: the vector to reference index k of block b is defined and may
+  // be compared. A vector with its bit clear reads as zero here and is
+  // undefined in the block. The flags byte and the zero bytes always compare.
+  function bit [3:0] vectors_to_compare(int unsigned b);
+    return field_valid[b];
+  endfunction
+
 endclass

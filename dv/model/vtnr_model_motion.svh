@@ -111,7 +111,6 @@
     int          p;
     int unsigned sum = 0;
 
-    searched[k].push_back(match_source(bx * block, by * block, block, vx, vy, g));
     origin = (by * block + (vy >>> 2) - window_y0) * side + bx * block + (vx >>> 2) - window_x0;
     for (int j = 0; j < block; j++) begin
       for (int i = 0; i < block; i++) begin
@@ -131,32 +130,33 @@
   // Decimated and field band reads
   // ===========================================================================
 
-  protected function byte dec_failure(vtnr_model_frame ref_frame, geom_t g, int xd0, int xd1,
-                                      int yd0, int yd1);
-    longint unsigned base = ref_frame.cfg.slot_base[ref_frame.slot] + g.frame_pages * PAGE_BYTES;
-    longint unsigned addr;
-    byte             worst = FAIL_NONE;
+  // Band lines and field rows are read as bursts that exactly cover them, so
+  // any failed byte or a failed slot row fails the whole line or row.
+  protected function byte dec_line_failure(vtnr_model_frame ref_frame, geom_t g, int yd);
+    longint unsigned addr = ref_frame.cfg.slot_base[ref_frame.slot] + g.frame_pages * PAGE_BYTES +
+      longint'(yd) * g.dec_stride * BEAT_BYTES;
 
-    for (int yd = yd0; yd <= yd1; yd++) begin
-      for (int beat = xd0 / STRIP_PIXELS; beat <= xd1 / STRIP_PIXELS; beat++) begin
-        addr = base + (longint'(yd) * g.dec_stride + beat) * BEAT_BYTES;
-        if (range_hit(addr, addr + BEAT_BYTES)) worst = FAIL_RANGE;
-        else if (slot_failed[ref_frame.slot] && (4 * yd) / int'(g.block) >=
-               int'(slot_fail_row[ref_frame.slot]) && worst < FAIL_SLOT)
-          worst = FAIL_SLOT;
-      end
-    end
-    return worst;
+    if (range_hit(addr, addr + g.dec_stride * BEAT_BYTES)) return FAIL_RANGE;
+    if (slot_failed[ref_frame.slot] && (4 * yd) / int'(g.block) >=
+        int'(slot_fail_row[ref_frame.slot]))
+      return FAIL_SLOT;
+    return FAIL_NONE;
   endfunction
 
-  protected function byte field_failure(vtnr_model_frame ref_frame, geom_t g, int ex, int ey);
-    longint unsigned base = ref_frame.cfg.slot_base[ref_frame.slot] +
-      (g.frame_pages + g.dec_pages) * PAGE_BYTES;
-    longint unsigned addr = base + (longint'(ey) * g.blocks_x + ex) * 16;
+  protected function byte field_row_failure(vtnr_model_frame ref_frame, geom_t g, int ey);
+    longint unsigned addr = ref_frame.cfg.slot_base[ref_frame.slot] +
+      (g.frame_pages + g.dec_pages) * PAGE_BYTES + longint'(ey) * g.blocks_x * FIELD_BYTES;
 
-    if (range_hit(addr, addr + 16)) return FAIL_RANGE;
+    if (range_hit(addr, addr + g.blocks_x * FIELD_BYTES)) return FAIL_RANGE;
     if (slot_failed[ref_frame.slot] && ey >= int'(slot_fail_row[ref_frame.slot])) return FAIL_SLOT;
     return FAIL_NONE;
+  endfunction
+
+  // any failed byte in the decimated or field region of a reference
+  protected function bit band_failures(vtnr_model_frame ref_frame, geom_t g);
+    longint unsigned dec_base = ref_frame.cfg.slot_base[ref_frame.slot] +
+      g.frame_pages * PAGE_BYTES;
+    return range_hit(dec_base, dec_base + (g.dec_pages + g.field_pages) * PAGE_BYTES);
   endfunction
 
   // ===========================================================================
@@ -174,8 +174,9 @@
     int              span = (range + 3) / 4;
     int              dec_w = int'(g.dec_width);
     int              dec_h = int'(g.dec_height);
-    int              sx                               [4];
-    int              sy                               [4];
+    int              support = search_variant[0] ? 6 : 4;
+    int              sx                               [6];
+    int              sy                               [6];
     int unsigned     dc;
     int unsigned     dr;
     longint unsigned cost;
@@ -191,7 +192,10 @@
     int              ex;
     int              ey;
     int              entry;
-    byte             cause;
+    int              b = by * int'(g.blocks_x) + bx;
+    int              band_first;
+    int              band_last;
+    rect_t           area;
 
     load_windows(f, g, bx, by);
 
@@ -200,14 +204,24 @@
       sx[i] = clamp(f.cfg.block16 ? 4 * bx + i : 2 * bx - 1 + i, 0, dec_w - 1);
       sy[i] = clamp(f.cfg.block16 ? 4 * by + i : 2 * by - 2 + i, 0, dec_h - 1);
     end
+
+    // Study only: one more column each side and two more lines above, which
+    // are the decimated lines already written when the block starts.
+    if (support == 6) begin
+      for (int i = 0; i < 6; i++) begin
+        sx[i] = clamp(f.cfg.block16 ? 4 * bx - 1 + i : 2 * bx - 2 + i, 0, dec_w - 1);
+        sy[i] = clamp(f.cfg.block16 ? 4 * by - 2 + i : 2 * by - 4 + i, 0, dec_h - 1);
+      end
+    end
+
     best_cost = '1;
     best_x    = 0;
     best_y    = 0;
     for (int cy = -span; cy <= span; cy++) begin
       for (int cx = -span; cx <= span; cx++) begin
         cost = 0;
-        for (int j = 0; j < 4; j++) begin
-          for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < support; j++) begin
+          for (int i = 0; i < support; i++) begin
             dc = f.dec[sy[j]*dec_w+sx[i]];
             dr = ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)];
             cost += dc > dr ? dc - dr : dr - dc;
@@ -223,26 +237,18 @@
     end
     coarse_x = best_x;
     coarse_y = best_y;
-    cause = dec_failure(
-        ref1,
-        g,
-        clamp(
-            sx[0] - span, 0, dec_w - 1
-        ),
-        clamp(
-            sx[3] + span, 0, dec_w - 1
-        ),
-        clamp(
-            sy[0] - span, 0, dec_h - 1
-        ),
-        clamp(
-            sy[3] + span, 0, dec_h - 1)
-    );
-    if (cause > search_fail[0]) search_fail[0] = cause;
+
+    // decimated band, whole lines
+    band_first = clamp(sy[0] - span, 0, dec_h - 1);
+    band_last  = clamp(sy[support-1] + span, 0, dec_h - 1);
+    for (int yd = band_first; yd <= band_last; yd++) charge(f, 0, dec_line_failure(ref1, g, yd), b);
 
     // fine round 1, full pixels around the coarse centre
-    centre_x  = clamp(4 * coarse_x, -range, range);
-    centre_y  = clamp(4 * coarse_y, -range, range);
+    centre_x = clamp(4 * coarse_x, -range, range);
+    centre_y = clamp(4 * coarse_y, -range, range);
+    area = clamped_rect(bx * block + centre_x - 3, bx * block + centre_x + block + 2,
+                        by * block + centre_y - 3, by * block + centre_y + block + 2, g);
+    charge(f, 0, rect_failure(0, area, g), b);
     best_cost = '1;
     best_x    = 0;
     best_y    = 0;
@@ -256,6 +262,29 @@
           best_cost = cost;
           best_x    = vx;
           best_y    = vy;
+        end
+      end
+    end
+
+    // Study only: the 3 x 3 full pixels around the left block's final v1,
+    // rounded to full pixels, as a second centre of round 1. Its reads are
+    // not charged, so it is measured without read errors.
+    if (search_variant[1] && bx > 0) begin
+      round_x = clamp((left_vec_x[0] + 2) >>> 2, -range, range);
+      round_y = clamp((left_vec_y[0] + 2) >>> 2, -range, range);
+      for (int dy = -1; dy <= 1; dy++) begin
+        for (int dx = -1; dx <= 1; dx++) begin
+          if (abs_of(round_x + dx) > range || abs_of(round_y + dy) > range) continue;
+          if (abs_of(round_x + dx - centre_x) <= 2 && abs_of(round_y + dy - centre_y) <= 2)
+            continue;
+          vx   = 4 * (round_x + dx);
+          vy   = 4 * (round_y + dy);
+          cost = match(0, f, g, bx, by, vx, vy);
+          if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
+            best_cost = cost;
+            best_x    = vx;
+            best_y    = vy;
+          end
         end
       end
     end
@@ -278,30 +307,67 @@
         end
       end
     end
+
+    // Study only, not a budget-keeping change: every quarter pixel within
+    // 6 quarter pixels of the winner, to separate the greedy rounds from the
+    // limits of the SAD itself.
+    if (search_variant[2]) begin
+      round_x = best_x;
+      round_y = best_y;
+      for (int j = -6; j <= 6; j++) begin
+        for (int i = -6; i <= 6; i++) begin
+          vx = round_x + i;
+          vy = round_y + j;
+          if (abs_of(vx) > limit || abs_of(vy) > limit) continue;
+          cost = match(0, f, g, bx, by, vx, vy);
+          if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
+            best_cost = cost;
+            best_x    = vx;
+            best_y    = vy;
+          end
+        end
+      end
+    end
     vec_x[0] = best_x;
     vec_y[0] = best_y;
     sad[0]   = int'(best_cost);
 
+    // Reference 1 is settled before composition because a failed v1 is not
+    // used. Each check runs only on data that the checks before it passed.
+    area.x0 = bx * block;
+    area.y0 = by * block;
+    area.x1 = clamp(bx * block + block - 1, 0, int'(g.width) - 1);
+    area.y1 = clamp(by * block + block - 1, 0, int'(g.height) - 1);
+    if (!ref_failed[0]) charge(f, 0, rect_failure(0, warp_source(area, vec_x[0], vec_y[0]), g), b);
     if (f.num_refs < 2) return;
 
     // field entry of frame t-1 under the displaced block centre
-    ex = clamp(bx * block + block / 2 + (vec_x[0] >>> 2), 0, int'(g.width) - 1) / block;
-    ey = clamp(by * block + block / 2 + (vec_y[0] >>> 2), 0, int'(g.height) - 1) / block;
-    entry = ey * int'(g.blocks_x) + ex;
-    cause = field_failure(ref1, g, ex, ey);
-    if (cause > search_fail[0]) search_fail[0] = cause;
+    if (!ref_failed[0]) begin
+      ex = clamp(bx * block + block / 2 + (vec_x[0] >>> 2), 0, int'(g.width) - 1) / block;
+      ey = clamp(by * block + block / 2 + (vec_y[0] >>> 2), 0, int'(g.height) - 1) / block;
+      entry = ey * int'(g.blocks_x) + ex;
+      charge(f, 0, field_row_failure(ref1, g, ey), b);
+    end
 
     // composed predictors for references 2 to 4, refined by one quarter pixel
     for (int k = 2; k <= int'(f.num_refs); k++) begin
-      if (ref1.field_valid[entry][k-2]) begin
+      if (ref_failed[0]) begin
+        centre_x = left_vec_x[k-1];
+        centre_y = left_vec_y[k-1];
+      end else if (ref1.field_valid[entry][k-2]) begin
         centre_x = vec_x[0] + int'($signed(ref1.field_vx[entry][k-2]));
         centre_y = vec_y[0] + int'($signed(ref1.field_vy[entry][k-2]));
       end else begin
         centre_x = k * vec_x[0];
         centre_y = k * vec_y[0];
       end
-      centre_x  = clamp(centre_x, -limit, limit);
-      centre_y  = clamp(centre_y, -limit, limit);
+      centre_x = clamp(centre_x, -limit, limit);
+      centre_y = clamp(centre_y, -limit, limit);
+      area = clamped_rect(bx * block + ((centre_x - 1) >>> 2),
+                          bx * block + ((centre_x + 1) >>> 2) + block,
+                          by * block + ((centre_y - 1) >>> 2),
+                          by * block + ((centre_y + 1) >>> 2) + block, g);
+      if (!ref_failed[k-1]) charge(f, k - 1, rect_failure(k - 1, area, g), b);
       best_cost = '1;
       best_x    = 0;
       best_y    = 0;

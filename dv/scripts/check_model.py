@@ -8,8 +8,10 @@ its dumps independently with NumPy and SciPy.
 Checked here: stored pixels and masking, frame repair, history and reference
 counts, the decimated copy, the warp against scipy.ndimage.map_coordinates,
 the median and blend against numpy.median, the field flags of the present
-build, the speckle reduction of the uniform regions and the accuracy of the
-motion search on the phantoms that move rigidly.
+build, the motion chain with and without failed read bursts (search windows,
+sticky exclusion, composition without v1, availability), the speckle
+reduction of the uniform regions and the accuracy of the motion search on the
+phantoms that move rigidly.
 
 The warp tolerance: the integer warp adds 8 to a sum with four fraction bits
 and shifts, which rounds half up, so its result must lie in (s - 0.5, s + 0.5]
@@ -115,8 +117,10 @@ def read_run(path):
             if words[0] == "frame":
                 fields = dict(zip(words[0::2], (int(w) for w in words[1::2])))
                 frames.append(fields)
-            else:
+            elif frames:
                 frames[-1][words[0]] = np.array([int(w) for w in words[1:]], dtype=np.int64)
+            else:
+                header.setdefault(words[0] + "s", []).append(int(words[1]))
     return header, frames
 
 
@@ -392,8 +396,67 @@ def signed8(value):
     return int(value) - 256 if value > 127 else int(value)
 
 
+class Reads:
+    """Failed read bursts by address, as the memory decides them.
+
+    A tile burst covers 8 strip lines, and a decimated line or a field row is
+    read as bursts that cover exactly its own bytes. Windows are given per
+    axis as inclusive ranges, already inside the frame.
+    """
+
+    def __init__(self, header, width, height, block):
+        self.errors = header.get("errors", [])
+        self.base, self.step = header.get("base", 0), header.get("step", 0)
+        self.width, self.height, self.block = width, height, block
+        self.height_pad = (height + 15) // 16 * 16
+        strips = (width + 15) // 16
+        dec_height = (height + 3) // 4
+        self.dec_stride = ((width + 3) // 4 + 15) // 16
+        self.blocks_x = (width + block - 1) // block
+        frame_pages = -(-strips * self.height_pad * 32 // 4096)
+        dec_pages = -(-dec_height * self.dec_stride * 32 // 4096)
+        self.dec_offset = frame_pages * 4096
+        self.field_offset = (frame_pages + dec_pages) * 4096
+
+    def hit(self, lo, size):
+        return any(lo <= e < lo + size for e in self.errors)
+
+    def slot_base(self, frame):
+        return self.base + self.step * (frame % 6)
+
+    def tiles(self, frame, xs, ys):
+        base = self.slot_base(frame)
+        return any(self.hit(base + (s * self.height_pad + 8 * t) * 32, 256)
+                   for s in range(xs[0] // 16, xs[1] // 16 + 1)
+                   for t in range(ys[0] // 8, ys[1] // 8 + 1))
+
+    def dec_line(self, frame, line):
+        return self.hit(self.slot_base(frame) + self.dec_offset + line * self.dec_stride * 32,
+                        self.dec_stride * 32)
+
+    def field_row(self, frame, row):
+        return self.hit(self.slot_base(frame) + self.field_offset + row * self.blocks_x * 16,
+                        self.blocks_x * 16)
+
+    def clamped(self, x0, x1, y0, y1):
+        return ((min(max(x0, 0), self.width - 1), min(max(x1, 0), self.width - 1)),
+                (min(max(y0, 0), self.height - 1), min(max(y1, 0), self.height - 1)))
+
+    def warp_source(self, frame, bx, by, vx, vy):
+        """Weighted samples inside the frame for the block pixels inside the frame."""
+        block = self.block
+        x0, y0 = bx * block + (vx >> 2), by * block + (vy >> 2)
+        x1 = min(bx * block + block, self.width) - 1 + (vx >> 2) + (1 if vx & 3 else 0)
+        y1 = min(by * block + block, self.height) - 1 + (vy >> 2) + (1 if vy & 3 else 0)
+        x0, y0 = max(x0, 0), max(y0, 0)
+        x1, y1 = min(x1, self.width - 1), min(y1, self.height - 1)
+        if x0 > x1 or y0 > y1:
+            return False
+        return self.tiles(frame, (x0, x1), (y0, y1))
+
+
 def expected_motion_run(header, phantom):
-    """Every frame of a clean sequence with the estimators present."""
+    """Every frame of a sequence with the estimators present, read errors included."""
     count, height, width = phantom.shape
     mask = depth_mask(header["depth"])
     block = 16 if header["block16"] else 8
@@ -414,6 +477,12 @@ def expected_motion_run(header, phantom):
         est = Estimator(cur, refs, decimate(cur),
                         decimate(refs[0]) if refs else None, header) if refs else None
         ref1 = results[ref_ids[0]] if refs else None
+        reads = Reads(header, width, height, block)
+        failed = [False] * 4
+        fail_block = [0] * 4
+        read_err = False
+        span = (header["range"] + 3) // 4
+        dec_h = (height + 3) // 4
 
         out = np.zeros_like(cur)
         vectors = np.zeros((blocks_x * blocks_y, 4, 2), dtype=np.int64)
@@ -426,8 +495,15 @@ def expected_motion_run(header, phantom):
         n_avail = n_excl = counted = 0
         sum_x = sum_y = 0
 
+        def charge(k, fails, b):
+            nonlocal read_err
+            if k < num_refs and fails and not failed[k]:
+                failed[k], fail_block[k] = True, b
+                read_err = read_err or not (k >= 1 and prev_cut)
+
         for by in range(blocks_y):
             left = (0, 0)
+            left_final = [(0, 0)] * 4
             for bx in range(blocks_x):
                 b = by * blocks_x + bx
                 ys = np.minimum(np.arange(by * block, (by + 1) * block), height - 1)
@@ -440,25 +516,58 @@ def expected_motion_run(header, phantom):
                 vec = [(0, 0)] * 4
                 sad = [0] * 4
                 if refs:
+                    # decimated band: whole lines from s_0 - C to s_3 + C
+                    first = 4 * by if block == 16 else 2 * by - 2
+                    s0, s3 = min(max(first, 0), dec_h - 1), min(max(first + 3, 0), dec_h - 1)
+                    for line in range(max(s0 - span, 0), min(s3 + span, dec_h - 1) + 1):
+                        charge(0, reads.dec_line(ref_ids[0], line), b)
+
+                    # fine search: c - 3 to c + B + 2 around the block origin
                     coarse = est.coarse(bx, by, left)
                     left = coarse
+                    cx, cy = (int(np.clip(4 * c, -header["range"], header["range"]))
+                              for c in coarse)
+                    xs, ys = reads.clamped(bx * block + cx - 3, bx * block + cx + block + 2,
+                                           by * block + cy - 3, by * block + cy + block + 2)
+                    charge(0, reads.tiles(ref_ids[0], xs, ys), b)
                     vx, vy, cost = est.fine(bx, by, coarse)
                     vec[0], sad[0] = (vx, vy), cost
-                    if num_refs >= 2:
-                        cx = int(np.clip(bx * block + block // 2 + (vx >> 2), 0, width - 1))
-                        cy = int(np.clip(by * block + block // 2 + (vy >> 2), 0, height - 1))
-                        entry = (cy // block) * blocks_x + cx // block
-                        for k in range(2, num_refs + 1):
-                            if ref1["valid"][entry] >> (k - 2) & 1:
-                                ex, ey = ref1["vectors"][entry, k - 2]
-                                predictor = (vx + ex, vy + ey)
-                            else:
-                                predictor = (k * vx, k * vy)
-                            wx, wy, cost = est.refine(k, bx, by, predictor)
-                            vec[k - 1], sad[k - 1] = (wx, wy), cost
+                    charge(0, reads.warp_source(ref_ids[0], bx, by, vx, vy), b)
+
+                    # field band: the whole row of the entry under the moved centre
+                    if num_refs >= 2 and not failed[0]:
+                        px = int(np.clip(bx * block + block // 2 + (vx >> 2), 0, width - 1))
+                        py = int(np.clip(by * block + block // 2 + (vy >> 2), 0, height - 1))
+                        entry = (py // block) * blocks_x + px // block
+                        charge(0, reads.field_row(ref_ids[0], py // block), b)
+
+                    limit = 4 * header["range"]
+                    for k in range(2, num_refs + 1):
+                        if failed[0]:
+                            predictor = left_final[k - 1]
+                        elif ref1["valid"][entry] >> (k - 2) & 1:
+                            ex, ey = ref1["vectors"][entry, k - 2]
+                            predictor = (vx + ex, vy + ey)
+                        else:
+                            predictor = (k * vx, k * vy)
+                        qx, qy = (int(np.clip(c, -limit, limit)) for c in predictor)
+                        xs, ys = reads.clamped(bx * block + ((qx - 1) >> 2),
+                                               bx * block + ((qx + 1) >> 2) + block,
+                                               by * block + ((qy - 1) >> 2),
+                                               by * block + ((qy + 1) >> 2) + block)
+                        charge(k - 1, reads.tiles(ref_ids[k - 1], xs, ys), b)
+                        wx, wy, cost = est.refine(k, bx, by, predictor)
+                        vec[k - 1], sad[k - 1] = (wx, wy), cost
+                    left_final = list(vec)
+
+                for k in range(1, num_refs):
+                    charge(k, reads.warp_source(ref_ids[k], bx, by, *vec[k]), b)
+                avail = [k < num_refs and not failed[k] for k in range(4)]
 
                 keep = 0
                 for k in range(num_refs):
+                    if not avail[k]:
+                        continue
                     excluded = 16 * sad[k] > header["excl"] * dev
                     if not excluded and not (k >= 1 and prev_cut):
                         keep |= 1 << k
@@ -467,17 +576,19 @@ def expected_motion_run(header, phantom):
                     if k == 0:
                         n_avail += 1
                         n_excl += int(excluded)
-                if num_refs:
+                if avail[0]:
                     counted += 1
                     bin_index = (sad[0] >> (2 * block_log2)) >> (depth_bits - 8)
                     hist[min(63, bin_index)] += 1
                     sum_x += vec[0][0]
                     sum_y += vec[0][1]
+                # vectors and SADs of a failed reference read as zero
                 keeps[b] = keep
-                valids[b] = (1 << num_refs) - 1
+                valids[b] = sum(1 << k for k in range(4) if avail[k])
                 for k in range(num_refs):
-                    vectors[b, k] = vec[k]
-                    sads[b, k] = sad[k]
+                    if avail[k]:
+                        vectors[b, k] = vec[k]
+                        sads[b, k] = sad[k]
 
                 # warp, median and blend of the block pixels inside the frame
                 y0, y1 = by * block, min((by + 1) * block, height)
@@ -513,9 +624,13 @@ def expected_motion_run(header, phantom):
             stats[68] = mean_x | mean_y << 16
         stats[69] = int(scene) | (n & 0xFFFF) << 16
         stats[70] = counted
+        failed_mask = sum(1 << k for k in range(4) if failed[k])
+        events = 0x41 | (0x02 if scene else 0) | (0x08 if read_err else 0)
         results.append({"out": out, "vectors": vectors, "sad": sads, "keep": keeps,
                         "valid": valids, "dev": devs, "scene": scene, "stats": stats,
-                        "refs": num_refs})
+                        "refs": num_refs, "events": events,
+                        "failed": [failed_mask] + [fail_block[k] if failed[k] else -1
+                                                   for k in range(4)]})
         history = [n] + history[:3]
     return results
 
@@ -530,6 +645,17 @@ def check_motion_chain(chk, name, header, frames, phantom):
                                                  f"{want['refs']}")
         chk.check(frame["scene"] == int(want["scene"]),
                   f"{tag}: scene cut {frame['scene']}, expected {int(want['scene'])}")
+        got_failed = [int(frame["failed"][0])] + [int(frame["failed"][1 + k])
+                                                  if want["failed"][0] >> k & 1 else -1
+                                                  for k in range(4)]
+        chk.check(got_failed == want["failed"],
+                  f"{tag}: failed references and first blocks {got_failed}, "
+                  f"expected {want['failed']}")
+        optional = int(frame["optional"][0])
+        chk.check((frame["events"] | optional) == (want["events"] | optional)
+                  and (want["events"] & ~frame["events"]) == 0,
+                  f"{tag}: events {frame['events']:#x}, expected {want['events']:#x} "
+                  f"(optional {optional:#x})")
         got_vectors = np.vectorize(signed8)(frame["vectors"].reshape(-1, 4, 2))
         for what, got, exp in (("vectors", got_vectors, want["vectors"]),
                                ("SAD", frame["sad"].reshape(-1, 4), want["sad"]),
@@ -659,10 +785,11 @@ def check_case(chk, path, seed):
             check_motion(chk, f"{path.stem}/motion", run_header, frames, TRUE_MOTION[path.stem])
         check_motion_chain(chk, f"{path.stem}/motion", run_header, frames, phantom)
 
-    dump = out_dir / "motion8.txt"
-    if chk.check(dump.exists(), f"{path.stem}/motion8: dump missing"):
-        run_header, frames = read_run(dump)
-        check_motion_chain(chk, f"{path.stem}/motion8", run_header, frames, phantom)
+    for run in ("motion8", "errors8", "errors16"):
+        dump = out_dir / f"{run}.txt"
+        if chk.check(dump.exists(), f"{path.stem}/{run}: dump missing"):
+            run_header, frames = read_run(dump)
+            check_motion_chain(chk, f"{path.stem}/{run}", run_header, frames, phantom)
 
     dump, beats_file = out_dir / "shapes.txt", out_dir / "shapes_beats.txt"
     if chk.check(dump.exists() and beats_file.exists(), f"{path.stem}/shapes: dump missing"):
