@@ -31,8 +31,18 @@ rtl/vtnr_cache_post.sv
 rtl/vtnr_ref_cache.sv
 rtl/vtnr_cache.sv
 rtl/vtnr_sad_array.sv
+rtl/vtnr_coarse_cur.sv
+rtl/vtnr_coarse_band.sv
+rtl/vtnr_coarse_search.sv
 rtl/vtnr_coarse.sv
+rtl/vtnr_fine_pkg.sv
+rtl/vtnr_fine_load.sv
+rtl/vtnr_fine_search.sv
 rtl/vtnr_fine.sv
+rtl/vtnr_composer_band.sv
+rtl/vtnr_composer_front.sv
+rtl/vtnr_composer_load.sv
+rtl/vtnr_composer_refine.sv
 rtl/vtnr_composer.sv
 rtl/vtnr_confidence.sv
 rtl/vtnr_warp_load.sv

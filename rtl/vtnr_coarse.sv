@@ -40,30 +40,742 @@ module vtnr_coarse
     input  logic                     i_rd_err
 );
 
-  logic  valid_r;
-  desc_t desc_r;
+  localparam int unsigned LINE_BEATS = MAX_WIDTH / (DEC_FACTOR * STRIP_PIXELS);
+  localparam int unsigned LINE_BEAT_W = $clog2(LINE_BEATS);
+  localparam int unsigned BAND_W = $clog2(DEC_BAND_ROWS);
+  localparam int unsigned WINDOW = 4 + 2 * MAX_COARSE;  // 12
+  localparam int unsigned ROW_W = $clog2(WINDOW);
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned SEL_W = $clog2(2 * STRIP_PIXELS);
+  localparam int unsigned POS_W = DEC_W + 2;
+  localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned POST_DEPTH = 4;
+  localparam int unsigned FINE_MARGIN = 3;
 
-  assign o_desc_ready = !valid_r || i_desc_ready;
+  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [DIM_W+1:0] pixel_pos_t;
+  typedef logic [2*STRIP_PIXELS-1:0][PIXEL_W-1:0] pair_t;
+
+  // Slot numbers past NUM_SLOTS select nothing, so no read passes the end.
+  function automatic logic fail_from_row(input slot_commit_t [NUM_SLOTS-1:0] commits,
+                                         input logic [SLOT_W-1:0] slot, input logic [BY_W-1:0] row);
+    logic failed;
+    failed = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot == SLOT_W'(s)) failed = commits[s].failed && (row >= commits[s].fail_row);
+    end
+    return failed;
+  endfunction
+
+  function automatic pos_t clamp(input pos_t value, input pos_t limit);
+    if (value < 0) begin
+      return '0;
+    end else if (value > limit) begin
+      return limit;
+    end else begin
+      return value;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Descriptor input
+  // ===========================================================================
+
+  logic head_valid;
+  logic head_pop;
+  desc_t head;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // flow control uses the valid and ready outputs
+  logic [$clog2(IN_DEPTH + 1)-1:0] in_count;
+  logic [$clog2(OUT_DEPTH + 1)-1:0] out_count;
+  logic [$clog2(POST_DEPTH + 1)-1:0] post_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vtnr_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(IN_DEPTH)
+  ) u_in_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_desc_valid),
+      .o_ready(o_desc_ready),
+      .i_data (i_desc),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head),
+      .o_count(in_count)
+  );
+
+  // ===========================================================================
+  // Current ring and reference band
+  // ===========================================================================
+
+  logic  [   DEC_GROUPS-1:0] present;
+  logic  [   DEC_GROUPS-1:0] release_groups;
+  logic                      cur_rd_en;
+  logic  [  DEC_GROUP_W-1:0] cur_rd_group;
+  logic  [  LINE_BEAT_W-1:0] cur_rd_beat;
+  logic  [       WORD_W-1:0] cur_rd_data;
+
+  desc_t                     load_desc_r;
+  logic                      band_start;
+  logic                      band_stop;
+  logic                      band_active;
+  logic  [        CTX_W-1:0] band_ctx;
+  logic  [        DEC_W-1:0] low_line_r;
+  logic  [          DEC_W:0] lines_ready;
+  logic  [DEC_BAND_ROWS-1:0] line_failed;
+  logic                      band_rd_en;
+  logic  [       BAND_W-1:0] band_rd_index;
+  logic  [  LINE_BEAT_W-1:0] band_rd_beat;
+  logic  [       WORD_W-1:0] band_rd_data;
+
+  vtnr_coarse_cur u_cur (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_dec_valid(i_dec_valid),
+      .i_dec      (i_dec),
+      .o_present  (present),
+      .i_release  (release_groups),
+      .i_rd_en    (cur_rd_en),
+      .i_rd_group (cur_rd_group),
+      .i_rd_beat  (cur_rd_beat),
+      .o_rd_data  (cur_rd_data)
+  );
+
+  vtnr_coarse_band u_band (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctx_table   (i_ctx_table),
+      .i_slot_commit (i_slot_commit),
+      .i_start       (band_start),
+      .i_start_ctx   (load_desc_r.ctx),
+      .i_stop        (band_stop),
+      .o_active      (band_active),
+      .o_ctx         (band_ctx),
+      .i_low_line    (low_line_r),
+      .o_lines_ready (lines_ready),
+      .o_line_failed (line_failed),
+      .i_rd_en       (band_rd_en),
+      .i_rd_index    (band_rd_index),
+      .i_rd_beat     (band_rd_beat),
+      .o_rd_data     (band_rd_data),
+      .o_rd_req_valid(o_rd_req_valid),
+      .i_rd_req_ready(i_rd_req_ready),
+      .o_rd_req      (o_rd_req),
+      .i_rd_valid    (i_rd_valid),
+      .i_rd_data     (i_rd_data),
+      .i_rd_last     (i_rd_last),
+      .i_rd_err      (i_rd_err)
+  );
+
+  // ===========================================================================
+  // Load control
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    LOAD_IDLE,
+    LOAD_PREP,
+    LOAD_WAIT,
+    LOAD_READ,
+    LOAD_DONE
+  } load_state_e;
+
+  load_state_e load_state_r;
+  logic        buffer_full_r;
+  logic        load_ready;
+  logic        reads_idle;
+  logic        transfer;
+
+  assign head_pop = (load_state_r == LOAD_IDLE) && head_valid && !buffer_full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= 1'b0;
-    end else if (o_desc_ready) begin
-      valid_r <= i_desc_valid;
+      load_state_r <= LOAD_IDLE;
+    end else begin
+      case (load_state_r)
+        LOAD_IDLE: if (head_pop) load_state_r <= LOAD_PREP;
+        LOAD_PREP: load_state_r <= LOAD_WAIT;
+        LOAD_WAIT: if (load_ready) load_state_r <= LOAD_READ;
+        LOAD_READ: if (reads_idle) load_state_r <= LOAD_DONE;
+        default:   load_state_r <= LOAD_IDLE;
+      endcase
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_desc_ready && i_desc_valid) begin
-      desc_r <= i_desc;
+    if (head_pop) begin
+      load_desc_r <= head;
     end
   end
 
-  assign o_desc_valid   = valid_r;
-  assign o_desc         = desc_r;
-  assign o_post_valid   = 1'b0;
-  assign o_post         = '0;
-  assign o_rd_req_valid = 1'b0;
-  assign o_rd_req       = '0;
+  // ===========================================================================
+  // Block geometry
+  // ===========================================================================
+
+  logic                                    has_ref_r;
+  logic                                    block16_r;
+  logic [            2:0]                  steps_r;
+  pos_t                                    dec_height_max_r;
+  logic [            3:0][DEC_GROUP_W-1:0] group_r;
+  logic [            3:0][            1:0] column_offset_r;
+  logic [            3:0][            1:0] row_offset_r;
+  logic [LINE_BEAT_W-1:0]                  cur_beat_first_r;
+  logic [LINE_BEAT_W-1:0]                  cur_beat_second_r;
+  logic                                    cur_two_r;
+  logic [            3:0][      SEL_W-1:0] cur_select_r;
+  pos_t                                    band_first_r;
+  logic [      ROW_W-1:0]                  band_last_row_r;
+  logic [      DEC_W-1:0]                  band_last_line_r;
+  logic [LINE_BEAT_W-1:0]                  band_beat_first_r;
+  logic [LINE_BEAT_W-1:0]                  band_beat_second_r;
+  logic                                    band_two_r;
+  logic [     WINDOW-1:0][      SEL_W-1:0] band_select_r;
+  logic [     SLOT_W-1:0]                  ref_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [2:0] steps;
+    pos_t       width_max;
+    pos_t       height_max;
+    pos_t       x_base;
+    pos_t       y_base;
+    pos_t       row_first;
+    pos_t [3:0] x;
+    pos_t [3:0] y;
+    pos_t       band_x_first;
+    pos_t       band_x_last;
+    pos_t       column;
+    if (load_state_r == LOAD_PREP) begin
+      steps      = 3'((32'(i_ctx_table[load_desc_r.ctx].cfg.search_range) + 3) >> 2);
+      width_max  = pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_width) - pos_t'(1);
+      height_max = pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_height) - pos_t'(1);
+      if (i_ctx_table[load_desc_r.ctx].cfg.block16) begin
+        x_base    = pos_t'({load_desc_r.bx, 2'b00});
+        y_base    = pos_t'({load_desc_r.by, 2'b00});
+        row_first = y_base;
+      end else begin
+        x_base    = pos_t'({load_desc_r.bx, 1'b0}) - pos_t'(1);
+        y_base    = pos_t'({load_desc_r.by, 1'b0}) - pos_t'(2);
+        row_first = pos_t'({load_desc_r.by, 1'b0});
+      end
+      for (int k = 0; k < 4; k++) begin
+        x[k] = clamp(x_base + pos_t'(k), width_max);
+        y[k] = clamp(y_base + pos_t'(k), height_max);
+        column_offset_r[k] <= 2'(x[k] - x[0]);
+        row_offset_r[k]    <= 2'(y[k] - y[0]);
+        group_r[k]         <= load_desc_r.dec_group + DEC_GROUP_W'(y[k] - row_first);
+        cur_select_r[k]    <= SEL_W'(x[k] - {x[0][POS_W-1:4], 4'b0000});
+      end
+      cur_beat_first_r  <= LINE_BEAT_W'(x[0] >> 4);
+      cur_beat_second_r <= LINE_BEAT_W'(x[3] >> 4);
+      cur_two_r         <= (x[0] >> 4) != (x[3] >> 4);
+
+      band_x_first = clamp(x[0] - pos_t'(steps), width_max);
+      band_x_last  = clamp(x[3] + pos_t'(steps), width_max);
+      for (int k = 0; k < WINDOW; k++) begin
+        column = clamp(x[0] - pos_t'(steps) + pos_t'(k), width_max);
+        band_select_r[k] <= SEL_W'(column - {band_x_first[POS_W-1:4], 4'b0000});
+      end
+      band_beat_first_r  <= LINE_BEAT_W'(band_x_first >> 4);
+      band_beat_second_r <= LINE_BEAT_W'(band_x_last >> 4);
+      band_two_r         <= (band_x_first >> 4) != (band_x_last >> 4);
+      band_first_r       <= y[0] - pos_t'(steps);
+      band_last_row_r    <= ROW_W'(y[3] - y[0]) + ROW_W'({steps, 1'b0});
+      band_last_line_r   <= DEC_W'(clamp(y[3] + pos_t'(steps), height_max));
+
+      has_ref_r          <= i_ctx_table[load_desc_r.ctx].ref_avail[0];
+      block16_r          <= i_ctx_table[load_desc_r.ctx].cfg.block16;
+      steps_r            <= steps;
+      dec_height_max_r   <= height_max;
+      ref_slot_r         <= i_ctx_table[load_desc_r.ctx].ref_slot[0];
+    end
+  end
+
+  // Lines below the block's first window line are released to the band.
+  always_ff @(posedge i_clk) begin
+    pos_t first_line;
+    if (!i_rst_n) begin
+      low_line_r <= '0;
+    end else if (load_state_r == LOAD_PREP && i_ctx_table[load_desc_r.ctx].ref_avail[0]) begin
+      first_line = (i_ctx_table[load_desc_r.ctx].cfg.block16 ? pos_t'({load_desc_r.by, 2'b00}) :
+                                             pos_t'({load_desc_r.by, 1'b0}) - pos_t'(2)) -
+                   pos_t'((32'(i_ctx_table[load_desc_r.ctx].cfg.search_range) + 3) >> 2);
+      low_line_r <= DEC_W'(clamp(
+          first_line, pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_height) - pos_t'(1)
+      ));
+    end
+  end
+
+  // ===========================================================================
+  // Wait for data
+  // ===========================================================================
+
+  logic groups_present;
+  logic band_ready;
+
+  always_comb begin
+    groups_present = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      groups_present = groups_present && present[group_r[k]];
+    end
+  end
+
+  assign band_ready = band_active && (band_ctx == load_desc_r.ctx) &&
+                      ((DEC_W + 1)'(band_last_line_r) < lines_ready);
+  assign load_ready = groups_present && (!has_ref_r || band_ready);
+  assign band_start = (load_state_r == LOAD_WAIT) && has_ref_r && !band_active;
+  assign band_stop = (load_state_r == LOAD_DONE) && has_ref_r && load_desc_r.frame_last;
+
+  // ===========================================================================
+  // Window reads from the band
+  // ===========================================================================
+
+  logic              band_busy_r;
+  logic [ ROW_W-1:0] band_row_r;
+  logic              band_half_r;
+  logic              band_row_end;
+  pos_t              band_line;
+  logic              band_data_r;
+  logic [ ROW_W-1:0] band_data_row_r;
+  logic              band_data_half_r;
+  logic              band_data_end_r;
+  logic [WORD_W-1:0] band_hold_r;
+  logic              window_failed_r;
+  logic              line_bad;
+  logic [  BY_W-1:0] line_row;
+
+  assign band_line = clamp(band_first_r + pos_t'(band_row_r), dec_height_max_r);
+  assign band_row_end = !band_two_r || band_half_r;
+  assign band_rd_en = band_busy_r;
+  assign band_rd_index = BAND_W'(band_line);
+  assign band_rd_beat = band_half_r ? band_beat_second_r : band_beat_first_r;
+
+  // A line is failed by a failed burst, or by a failed write of its own
+  // block row in frame t-1.
+  assign line_row = block16_r ? BY_W'(band_line >> 2) : BY_W'(band_line >> 1);
+  assign line_bad = line_failed[band_rd_index] || fail_from_row(
+      i_slot_commit, ref_slot_r, line_row
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      band_busy_r <= 1'b0;
+      band_data_r <= 1'b0;
+    end else begin
+      if (load_state_r == LOAD_WAIT && load_ready) begin
+        band_busy_r <= has_ref_r;
+      end else if (band_busy_r && band_row_end && (band_row_r == band_last_row_r)) begin
+        band_busy_r <= 1'b0;
+      end
+      band_data_r <= band_busy_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_state_r == LOAD_WAIT) begin
+      band_row_r      <= '0;
+      band_half_r     <= 1'b0;
+      window_failed_r <= 1'b0;
+    end else if (band_busy_r) begin
+      band_half_r <= !band_row_end;
+      if (band_row_end) begin
+        band_row_r <= band_row_r + 1'b1;
+      end
+      if (!band_half_r) begin
+        window_failed_r <= window_failed_r || line_bad;
+      end
+    end
+    band_data_row_r  <= band_row_r;
+    band_data_half_r <= band_half_r;
+    band_data_end_r  <= band_row_end;
+    if (band_data_r && !band_data_half_r) begin
+      band_hold_r <= band_rd_data;
+    end
+  end
+
+  // ===========================================================================
+  // Support reads from the current ring
+  // ===========================================================================
+
+  logic              cur_busy_r;
+  logic [       1:0] cur_line_r;
+  logic              cur_half_r;
+  logic              cur_line_end;
+  logic              cur_data_r;
+  logic [       1:0] cur_data_line_r;
+  logic              cur_data_half_r;
+  logic              cur_data_end_r;
+  logic [WORD_W-1:0] cur_hold_r;
+
+  assign cur_line_end = !cur_two_r || cur_half_r;
+  assign cur_rd_en    = cur_busy_r;
+  assign cur_rd_group = group_r[cur_line_r];
+  assign cur_rd_beat  = cur_half_r ? cur_beat_second_r : cur_beat_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_busy_r <= 1'b0;
+      cur_data_r <= 1'b0;
+    end else begin
+      if (load_state_r == LOAD_WAIT && load_ready) begin
+        cur_busy_r <= has_ref_r;
+      end else if (cur_busy_r && cur_line_end && (cur_line_r == 2'd3)) begin
+        cur_busy_r <= 1'b0;
+      end
+      cur_data_r <= cur_busy_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_state_r == LOAD_WAIT) begin
+      cur_line_r <= '0;
+      cur_half_r <= 1'b0;
+    end else if (cur_busy_r) begin
+      cur_half_r <= !cur_line_end;
+      if (cur_line_end) begin
+        cur_line_r <= cur_line_r + 1'b1;
+      end
+    end
+    cur_data_line_r <= cur_line_r;
+    cur_data_half_r <= cur_half_r;
+    cur_data_end_r  <= cur_line_end;
+    if (cur_data_r && !cur_data_half_r) begin
+      cur_hold_r <= cur_rd_data;
+    end
+  end
+
+  assign reads_idle = !band_busy_r && !band_data_r && !cur_busy_r && !cur_data_r;
+
+  // ===========================================================================
+  // Load buffer
+  // ===========================================================================
+
+  logic  [WINDOW-1:0][WINDOW-1:0][PIXEL_W-1:0] buffer_window_r;
+  logic  [       3:0][       3:0][PIXEL_W-1:0] buffer_cur_r;
+  pair_t                                       band_pair;
+  pair_t                                       cur_pair;
+
+  // The second beat, or the only one, is the RAM output of this cycle.
+  assign band_pair = {band_rd_data, band_data_half_r ? band_hold_r : band_rd_data};
+  assign cur_pair  = {cur_rd_data, cur_data_half_r ? cur_hold_r : cur_rd_data};
+
+  always_ff @(posedge i_clk) begin
+    if (band_data_r && band_data_end_r) begin
+      for (int k = 0; k < WINDOW; k++) begin
+        buffer_window_r[band_data_row_r][k] <= band_pair[band_select_r[k]];
+      end
+    end
+    if (cur_data_r && cur_data_end_r) begin
+      for (int k = 0; k < 4; k++) begin
+        buffer_cur_r[cur_data_line_r][k] <= cur_pair[cur_select_r[k]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_full_r <= 1'b0;
+    end else if (load_state_r == LOAD_DONE) begin
+      buffer_full_r <= 1'b1;
+    end else if (transfer) begin
+      buffer_full_r <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Group release
+  // ===========================================================================
+
+  // At 8x8 the two groups of a row serve the next row as its row above, so
+  // they are released one row late, or at the end of the frame.
+  always_comb begin
+    release_groups = '0;
+    if (load_state_r == LOAD_DONE && load_desc_r.row_last) begin
+      if (block16_r) begin
+        for (int k = 0; k < 4; k++) begin
+          release_groups[load_desc_r.dec_group+DEC_GROUP_W'(k)] = 1'b1;
+        end
+      end else begin
+        if (load_desc_r.by != '0) begin
+          release_groups[load_desc_r.dec_group-DEC_GROUP_W'(2)] = 1'b1;
+          release_groups[load_desc_r.dec_group-DEC_GROUP_W'(1)] = 1'b1;
+        end
+        if (load_desc_r.frame_last) begin
+          release_groups[load_desc_r.dec_group]                 = 1'b1;
+          release_groups[load_desc_r.dec_group+DEC_GROUP_W'(1)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Search stage
+  // ===========================================================================
+
+  desc_t       search_desc_r;
+  logic        search_valid_r;
+  logic        search_ref_r;
+  logic        search_failed_r;
+  logic  [2:0] search_steps_r;
+  logic        search_done_r;
+  logic        search_start;
+  logic        search_busy;
+  logic        search_done;
+  step_t       best_x;
+  step_t       best_y;
+  step_t       left_x_r;
+  step_t       left_y_r;
+  logic        result_push;
+
+  assign transfer     = buffer_full_r && !search_valid_r;
+  assign search_start = transfer && has_ref_r;
+
+  vtnr_coarse_search u_search (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (search_start),
+      .i_window       (buffer_window_r),
+      .i_cur          (buffer_cur_r),
+      .i_column_offset(column_offset_r),
+      .i_row_offset   (row_offset_r),
+      .i_steps        (steps_r),
+      .i_left_x       ((load_desc_r.bx == '0) ? step_t'(0) : left_x_r),
+      .i_left_y       ((load_desc_r.bx == '0) ? step_t'(0) : left_y_r),
+      .i_penalty      (i_ctx_table[load_desc_r.ctx].cfg.penalty),
+      .o_busy         (search_busy),
+      .o_done         (search_done),
+      .o_best_x       (best_x),
+      .o_best_y       (best_y)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_valid_r <= 1'b0;
+      search_done_r  <= 1'b0;
+    end else begin
+      if (transfer) begin
+        search_valid_r <= 1'b1;
+        search_done_r  <= !has_ref_r;
+      end else begin
+        if (search_done) begin
+          search_done_r <= 1'b1;
+        end
+        if (result_push) begin
+          search_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (transfer) begin
+      search_desc_r   <= load_desc_r;
+      search_ref_r    <= has_ref_r;
+      search_failed_r <= has_ref_r && window_failed_r;
+      search_steps_r  <= steps_r;
+    end
+  end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+
+  logic                      out_ready;
+  logic                      post_ready;
+  logic                      post_push;
+  logic                      first_block;
+  logic        [NUM_CTX-1:0] sticky_r;
+  logic                      block_failed;
+  desc_t                     result;
+  cache_post_t               post;
+  pixel_pos_t                center_x;
+  pixel_pos_t                center_y;
+  pixel_pos_t                range;
+
+  assign result_push  = search_valid_r && search_done_r && out_ready;
+  assign first_block  = (search_desc_r.bx == '0) && (search_desc_r.by == '0);
+  assign block_failed = (!first_block && sticky_r[search_desc_r.ctx]) || search_failed_r;
+
+  always_comb begin
+    result           = search_desc_r;
+    result.coarse    = '0;
+    result.failed[0] = search_desc_r.failed[0] || block_failed;
+    if (search_ref_r) begin
+      result.coarse.x = vec_comp_t'(best_x);
+      result.coarse.y = vec_comp_t'(best_y);
+    end
+  end
+
+  // Fine-search centre in full pixels, clamp(4 x coarse, -R, R)
+  always_comb begin
+    pixel_pos_t block_x;
+    pixel_pos_t block_y;
+    range    = pixel_pos_t'(i_ctx_table[search_desc_r.ctx].cfg.search_range);
+    center_x = pixel_pos_t'(best_x) <<< 2;
+    center_y = pixel_pos_t'(best_y) <<< 2;
+    if (center_x > range) center_x = range;
+    if (center_x < -range) center_x = -range;
+    if (center_y > range) center_y = range;
+    if (center_y < -range) center_y = -range;
+    if (i_ctx_table[search_desc_r.ctx].cfg.block16) begin
+      block_x = pixel_pos_t'({search_desc_r.bx, 4'b0000});
+      block_y = pixel_pos_t'({search_desc_r.by, 4'b0000});
+    end else begin
+      block_x = pixel_pos_t'({search_desc_r.bx, 3'b000});
+      block_y = pixel_pos_t'({search_desc_r.by, 3'b000});
+    end
+    post.ctx = search_desc_r.ctx;
+    post.x0 = block_x + center_x - pixel_pos_t'(FINE_MARGIN);
+    post.y0 = block_y + center_y - pixel_pos_t'(FINE_MARGIN);
+    post.width =
+        6'(block_pixels(i_ctx_table[search_desc_r.ctx].cfg.block16) + DIM_W'(2 * FINE_MARGIN));
+    post.height =
+        6'(block_pixels(i_ctx_table[search_desc_r.ctx].cfg.block16) + DIM_W'(2 * FINE_MARGIN));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sticky_r <= '0;
+    end else if (result_push) begin
+      sticky_r[search_desc_r.ctx] <= block_failed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      left_x_r <= '0;
+      left_y_r <= '0;
+    end else if (result_push && search_ref_r) begin
+      left_x_r <= best_x;
+      left_y_r <= best_y;
+    end
+  end
+
+  // ===========================================================================
+  // Output queues
+  // ===========================================================================
+
+  // A post that finds its queue full is dropped, because it is only a hint.
+  assign post_push = result_push && search_ref_r;
+
+  vtnr_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(result_push),
+      .o_ready(out_ready),
+      .i_data (result),
+      .o_valid(o_desc_valid),
+      .i_ready(i_desc_ready),
+      .o_data (o_desc),
+      .o_count(out_count)
+  );
+
+  vtnr_fifo #(
+      .WIDTH($bits(cache_post_t)),
+      .DEPTH(POST_DEPTH)
+  ) u_post_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(post_push),
+      .o_ready(post_ready),
+      .i_data (post),
+      .o_valid(o_post_valid),
+      .i_ready(i_post_ready),
+      .o_data (o_post),
+      .o_count(post_count)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int unsigned TRACK = 16;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]    ctx;
+    logic [ROWSEQ_W-1:0] rowseq;
+    logic [BX_W-1:0]     bx;
+    logic [BY_W-1:0]     by;
+  } track_t;
+
+  track_t                        track_r       [TRACK];
+  logic      [$clog2(TRACK)-1:0] track_wr_r;
+  logic      [$clog2(TRACK)-1:0] track_rd_r;
+  logic      [  $clog2(TRACK):0] track_count_r;
+  track_t                        track_out;
+  vec_comp_t                     result_steps;
+  logic                          post_dropped;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_wr_r    <= '0;
+      track_rd_r    <= '0;
+      track_count_r <= '0;
+    end else begin
+      if (i_desc_valid && o_desc_ready) begin
+        track_r[track_wr_r] <= '{i_desc.ctx, i_desc.rowseq, i_desc.bx, i_desc.by};
+        track_wr_r          <= track_wr_r + 1'b1;
+      end
+      if (o_desc_valid && i_desc_ready) begin
+        track_rd_r <= track_rd_r + 1'b1;
+      end
+      track_count_r <= track_count_r + ($clog2(
+          TRACK
+      ) + 1)'(i_desc_valid && o_desc_ready) - ($clog2(
+          TRACK
+      ) + 1)'(o_desc_valid && i_desc_ready);
+    end
+  end
+
+  assign track_out    = '{o_desc.ctx, o_desc.rowseq, o_desc.bx, o_desc.by};
+  assign result_steps = vec_comp_t'(search_steps_r);
+  assign post_dropped = post_push && !post_ready;
+
+  a_desc_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_desc_valid |-> (track_count_r != '0) && (track_out == track_r[track_rd_r]));
+  a_desc_capacity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_count_r <= ($clog2(
+      TRACK
+  ) + 1)'(IN_DEPTH + OUT_DEPTH + 3));
+  a_coarse_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_push |-> (result.coarse.x >= -result_steps) && (result.coarse.x <= result_steps) &&
+                    (result.coarse.y >= -result_steps) && (result.coarse.y <= result_steps));
+  a_no_ref_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_push && !search_ref_r |-> result.coarse == '0);
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
+      o_desc
+  ));
+  a_post_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_post_valid && !i_post_ready |=> o_post_valid && $stable(
+      o_post
+  ));
+  a_groups_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (load_state_r == LOAD_READ) |-> groups_present);
+  a_band_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (load_state_r == LOAD_WAIT) && has_ref_r && band_active |-> band_ctx == load_desc_r.ctx);
+  a_window_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    band_rd_en |-> (DEC_W + 1)'(band_line) < lines_ready &&
+                   band_line >= pos_t'(low_line_r));
+  a_search_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) search_start |-> !search_busy);
+  c_post_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) post_dropped);
+`endif
 
 endmodule

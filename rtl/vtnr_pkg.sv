@@ -446,16 +446,20 @@ package vtnr_pkg;
   // ===========================================================================
 
   function automatic logic [DIM_W-1:0] block_pixels(input logic block16);
-    return block16 ? DIM_W'(16) : DIM_W'(8);
+    logic [DIM_W-1:0] pixels;
+    pixels = block16 ? DIM_W'(16) : DIM_W'(8);
+    return pixels;
   endfunction
 
   function automatic logic [PIXEL_W-1:0] depth_mask(input depth_e depth);
+    logic [PIXEL_W-1:0] mask;
     case (depth)
-      DEPTH_8:  return 16'h00FF;
-      DEPTH_10: return 16'h03FF;
-      DEPTH_12: return 16'h0FFF;
-      default:  return 16'hFFFF;
+      DEPTH_8:  mask = 16'h00FF;
+      DEPTH_10: mask = 16'h03FF;
+      DEPTH_12: mask = 16'h0FFF;
+      default:  mask = 16'hFFFF;
     endcase
+    return mask;
   endfunction
 
   // Slot-indexed reads go through these, padded to 2^SLOT_W entries, so an

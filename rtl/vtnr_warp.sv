@@ -70,6 +70,7 @@ module vtnr_warp
     logic                 frame_last;
     vec_t [NUM_REFS-1:0]  vec;
     logic [NUM_REFS-1:0]  keep;
+    logic [NUM_REFS-1:0]  failed;      // failed search reads, from the estimators
     logic                 sad_valid;   // SAD_0 computed
     logic [SAD_W-1:0]     sad;         // SAD_0
   } block_t;
@@ -105,6 +106,7 @@ module vtnr_warp
   assign desc_in.frame_last = i_desc.frame_last;
   assign desc_in.vec        = i_desc.vec;
   assign desc_in.keep       = i_desc.keep;
+  assign desc_in.failed     = i_desc.failed;
   assign desc_in.sad_valid  = i_desc.sad_valid[0];
   assign desc_in.sad        = i_desc.sad[0];
   assign desc_push          = i_desc_valid && o_desc_ready;
@@ -210,7 +212,9 @@ module vtnr_warp
   always_comb begin
     for (int k = 0; k < NUM_REFS; k++) begin
       poisoned[k] = (!load_first_r && sticky_r[half_block_r[load_half_r].ctx][k]) ||
-                    (loaded_r[k] && load_poison[k]);
+                    (loaded_r[k] && load_poison[k]) ||
+                    (i_ctx_table[half_block_r[load_half_r].ctx].ref_avail[k] &&
+                     half_block_r[load_half_r].failed[k]);
     end
   end
 

@@ -26,12 +26,14 @@ module vtnr_warp_interp
   typedef logic signed [ACC_W-1:0] acc_t;
 
   function automatic acc_t times_fraction(input acc_t value, input logic [1:0] fraction);
+    acc_t product;
     case (fraction)
-      2'd0:    return '0;
-      2'd1:    return value;
-      2'd2:    return value <<< 1;
-      default: return value + (value <<< 1);
+      2'd0:    product = '0;
+      2'd1:    product = value;
+      2'd2:    product = value <<< 1;
+      default: product = value + (value <<< 1);
     endcase
+    return product;
   endfunction
 
   // ===========================================================================

@@ -1,0 +1,393 @@
+// =============================================================================
+// vtnr_composer_front.sv : composer predictors, field lookups and posts
+// =============================================================================
+
+module vtnr_composer_front
+  import vtnr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input ctx_t [NUM_CTX-1:0] i_ctx_table,
+
+    // descriptors from the fine estimator
+    input  logic  i_desc_valid,
+    output logic  o_desc_ready,
+    input  desc_t i_desc,
+
+    // field band
+    output logic                      o_band_start,
+    output logic        [FRAME_W-1:0] o_band_frame,
+    output logic        [ SLOT_W-1:0] o_band_slot,
+    output logic        [ ADDR_W-1:0] o_band_base,
+    input  logic                      i_band_idle,
+    output logic        [  CTX_W-1:0] o_cur_ctx,
+    output logic        [   BY_W-1:0] o_cur_by,
+    output logic        [   BY_W-1:0] o_query_ey,
+    input  logic                      i_query_ready,
+    input  logic                      i_query_failed,
+    output logic                      o_entry_rd,
+    output logic        [   BX_W-1:0] o_entry_ex,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the reserved bits of a band entry are not read
+    input  band_entry_t               i_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // window posts for references 2 to 4
+    output logic        [NUM_REFS-2:0] o_post_valid,
+    input  logic        [NUM_REFS-2:0] i_post_ready,
+    output cache_post_t [NUM_REFS-2:0] o_post,
+
+    // blocks to the refine stage
+    output logic                 o_item_valid,
+    input  logic                 i_item_ready,
+    output desc_t                o_item_desc,
+    output logic                 o_item_left,   // predictors from the left block
+    output vec_t  [NUM_REFS-2:0] o_item_pred
+);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  localparam int unsigned POS_W = DIM_W + 2;
+  localparam int unsigned WIDE_W = VEC_W + 3;  // four times a vector component
+
+  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  typedef enum logic [2:0] {
+    ST_EVAL,
+    ST_CENTRE,
+    ST_WAIT,
+    ST_READ,
+    ST_PUSH
+  } state_e;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  state_e                     state_r;
+  logic                       desc_valid_r;
+  desc_t                      desc_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the front reads the size, range, slots and reference count of a context
+  ctx_t                       ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       frame_first;
+  logic                       bypass;
+  logic                       take;
+  logic                       push;
+
+  logic        [ NUM_CTX-1:0] sticky_r;
+  logic                       left_r;
+  logic                       field_failed_r;
+  logic        [    BX_W-1:0] ex_r;
+  logic        [    BY_W-1:0] ey_r;
+  pos_t                       centre_x;
+  pos_t                       centre_y;
+  vec_t        [NUM_REFS-2:0] pred_r;
+  vec_t        [NUM_REFS-2:0] pred;
+  wide_t                      limit;
+
+  logic        [NUM_REFS-2:0] post_valid_r;
+  cache_post_t [NUM_REFS-2:0] post_r;
+
+  // ===========================================================================
+  // Descriptor register
+  // ===========================================================================
+
+  assign o_desc_ready = !desc_valid_r;
+  assign take         = i_desc_valid && o_desc_ready;
+  assign push         = (state_r == ST_PUSH) && i_item_ready;
+  assign ctx          = i_ctx_table[desc_r.ctx];
+  assign frame_first  = (desc_r.bx == '0) && (desc_r.by == '0);
+  assign bypass       = ctx.num_refs < 3'd2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_valid_r <= 1'b0;
+    end else if (take) begin
+      desc_valid_r <= 1'b1;
+    end else if (push) begin
+      desc_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      desc_r <= i_desc;
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  // The band restarts at the first block of every frame that composes, once
+  // the previous frame's reads have all returned.
+  assign o_band_start = desc_valid_r && (state_r == ST_EVAL) && !bypass && frame_first
+                     && i_band_idle;
+  assign o_band_frame = ctx.frame;
+  assign o_band_slot = ctx.ref_slot[0];
+  always_comb begin
+    logic [PAGE_W-1:0] base;
+    base = ctx.cfg.slot_base[0];
+    for (int slot = 1; slot < NUM_SLOTS; slot++) begin
+      if (ctx.ref_slot[0] == SLOT_W'(slot)) begin
+        base = ctx.cfg.slot_base[slot];
+      end
+    end
+    o_band_base = {base + PAGE_W'(ctx.geom.field_offset), PAGE_BITS'(0)};
+  end
+
+  assign o_cur_ctx  = desc_r.ctx;
+  assign o_cur_by   = desc_r.by;
+
+  assign o_query_ey = ey_r;
+  assign o_entry_rd = (state_r == ST_WAIT) && !left_r && i_query_ready && !i_query_failed;
+  assign o_entry_ex = ex_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_EVAL;
+    end else begin
+      case (state_r)
+        ST_EVAL: begin
+          if (desc_valid_r) begin
+            if (bypass) begin
+              state_r <= ST_PUSH;
+            end else if (!frame_first || i_band_idle) begin
+              state_r <= ST_CENTRE;
+            end
+          end
+        end
+        ST_CENTRE: state_r <= ST_WAIT;
+        ST_WAIT: begin
+          if (left_r) begin
+            state_r <= ST_PUSH;
+          end else if (i_query_ready) begin
+            state_r <= i_query_failed ? ST_PUSH : ST_READ;
+          end
+        end
+        ST_READ:   state_r <= ST_PUSH;
+        default: begin
+          if (i_item_ready) begin
+            state_r <= ST_EVAL;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Field failure
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sticky_r <= '0;
+    end else if (o_band_start) begin
+      sticky_r[desc_r.ctx] <= 1'b0;
+    end else if ((state_r == ST_WAIT) && !left_r && i_query_ready && i_query_failed) begin
+      sticky_r[desc_r.ctx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CENTRE) begin
+      left_r         <= desc_r.failed[0] || sticky_r[desc_r.ctx];
+      field_failed_r <= sticky_r[desc_r.ctx];
+    end else if ((state_r == ST_WAIT) && !left_r && i_query_ready && i_query_failed) begin
+      left_r         <= 1'b1;
+      field_failed_r <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Block centre
+  // ===========================================================================
+
+  function automatic pos_t clamp_pos(input pos_t value, input logic [DIM_W-1:0] size);
+    if (value < 0) begin
+      return '0;
+    end else if (value > pos_t'(size) - pos_t'(1)) begin
+      return pos_t'(size) - pos_t'(1);
+    end else begin
+      return value;
+    end
+  endfunction
+
+  always_comb begin
+    if (ctx.cfg.block16) begin
+      centre_x = pos_t'({desc_r.bx, 4'b0000}) + pos_t'(8) + (pos_t'(desc_r.vec[0].x) >>> 2);
+      centre_y = pos_t'({desc_r.by, 4'b0000}) + pos_t'(8) + (pos_t'(desc_r.vec[0].y) >>> 2);
+    end else begin
+      centre_x = pos_t'({desc_r.bx, 3'b000}) + pos_t'(4) + (pos_t'(desc_r.vec[0].x) >>> 2);
+      centre_y = pos_t'({desc_r.by, 3'b000}) + pos_t'(4) + (pos_t'(desc_r.vec[0].y) >>> 2);
+    end
+    centre_x = clamp_pos(centre_x, ctx.cfg.width);
+    centre_y = clamp_pos(centre_y, ctx.cfg.height);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_EVAL) begin
+      ex_r <= ctx.cfg.block16 ? BX_W'(centre_x >>> 4) : BX_W'(centre_x >>> 3);
+      ey_r <= ctx.cfg.block16 ? BY_W'(centre_y >>> 4) : BY_W'(centre_y >>> 3);
+    end
+  end
+
+  // ===========================================================================
+  // Predictors
+  // ===========================================================================
+
+  function automatic vec_comp_t clamp_comp(input wide_t value, input wide_t bound);
+    if (value > bound) begin
+      return VEC_W'(bound);
+    end else if (value < -bound) begin
+      return VEC_W'(-bound);
+    end else begin
+      return VEC_W'(value);
+    end
+  endfunction
+
+  assign limit = wide_t'({ctx.cfg.search_range, 2'b00});
+
+  always_comb begin
+    wide_t v1x;
+    wide_t v1y;
+    wide_t px;
+    wide_t py;
+    v1x = wide_t'(desc_r.vec[0].x);
+    v1y = wide_t'(desc_r.vec[0].y);
+    for (int index = 0; index < NUM_REFS - 1; index++) begin
+      if (i_entry.valid[index]) begin
+        px = v1x + wide_t'(i_entry.vec[index].x);
+        py = v1y + wide_t'(i_entry.vec[index].y);
+      end else begin
+        px = v1x * wide_t'(index + 2);
+        py = v1y * wide_t'(index + 2);
+      end
+      pred[index].x = clamp_comp(px, limit);
+      pred[index].y = clamp_comp(py, limit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_READ) begin
+      pred_r <= pred;
+    end else if (state_r == ST_CENTRE) begin
+      pred_r <= '0;
+    end
+  end
+
+  // ===========================================================================
+  // Items
+  // ===========================================================================
+
+  always_comb begin
+    o_item_desc = desc_r;
+    if (!bypass) begin
+      o_item_desc.failed[0] = desc_r.failed[0] || field_failed_r;
+    end
+  end
+
+  assign o_item_valid = (state_r == ST_PUSH);
+  assign o_item_left  = !bypass && left_r;
+  assign o_item_pred  = pred_r;
+
+  // ===========================================================================
+  // Window posts
+  // ===========================================================================
+
+  // A post that finds the previous one still waiting is dropped, since posts
+  // are only hints and the descriptor must not wait for them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      post_valid_r <= '0;
+    end else begin
+      for (int index = 0; index < NUM_REFS - 1; index++) begin
+        if (post_valid_r[index] && i_post_ready[index]) begin
+          post_valid_r[index] <= 1'b0;
+        end
+        if (push && !bypass && !left_r && (32'(ctx.num_refs) >= index + 2)
+            && (!post_valid_r[index] || i_post_ready[index])) begin
+          post_valid_r[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pos_t size;
+    pos_t origin_x;
+    pos_t origin_y;
+    pos_t low_x;
+    pos_t low_y;
+    pos_t high_x;
+    pos_t high_y;
+    size     = pos_t'(block_pixels(ctx.cfg.block16));
+    origin_x = ctx.cfg.block16 ? pos_t'({desc_r.bx, 4'b0000}) : pos_t'({desc_r.bx, 3'b000});
+    origin_y = ctx.cfg.block16 ? pos_t'({desc_r.by, 4'b0000}) : pos_t'({desc_r.by, 3'b000});
+    for (int index = 0; index < NUM_REFS - 1; index++) begin
+      low_x  = (pos_t'(pred_r[index].x) - pos_t'(1)) >>> 2;
+      low_y  = (pos_t'(pred_r[index].y) - pos_t'(1)) >>> 2;
+      high_x = (pos_t'(pred_r[index].x) + pos_t'(1)) >>> 2;
+      high_y = (pos_t'(pred_r[index].y) + pos_t'(1)) >>> 2;
+      if (push && (!post_valid_r[index] || i_post_ready[index])) begin
+        post_r[index].ctx    <= desc_r.ctx;
+        post_r[index].x0     <= origin_x + low_x;
+        post_r[index].y0     <= origin_y + low_y;
+        post_r[index].width  <= 6'(high_x - low_x + size + pos_t'(1));
+        post_r[index].height <= 6'(high_y - low_y + size + pos_t'(1));
+      end
+    end
+  end
+
+  assign o_post_valid = post_valid_r;
+  assign o_post       = post_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_item_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      o_item_desc
+  ) && $stable(
+      o_item_left
+  ) && $stable(
+      o_item_pred
+  ));
+  for (genvar index = 0; index < NUM_REFS - 1; index++) begin : g_post_check
+    a_post_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_post_valid[index] && !i_post_ready[index] |=>
+        o_post_valid[index] && $stable(
+        o_post[index]
+    ));
+    a_pred_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_item_valid && !o_item_left && !bypass |->
+        (wide_t'(o_item_pred[index].x) <= limit) && (wide_t'(o_item_pred[index].x) >= -limit)
+        && (wide_t'(o_item_pred[index].y) <= limit) && (wide_t'(o_item_pred[index].y) >= -limit));
+  end
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_desc_valid && !o_desc_ready |=> i_desc_valid && $stable(
+      i_desc
+  ));
+  a_v1_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CENTRE) && !desc_r.failed[0] |->
+      (wide_t'(desc_r.vec[0].x) <= limit) && (wide_t'(desc_r.vec[0].x) >= -limit)
+      && (wide_t'(desc_r.vec[0].y) <= limit) && (wide_t'(desc_r.vec[0].y) >= -limit));
+  a_entry_resident :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_entry_rd |-> i_query_ready && !i_query_failed);
+`endif
+
+endmodule
