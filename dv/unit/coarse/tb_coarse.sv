@@ -1,0 +1,893 @@
+// =============================================================================
+// tb_coarse.sv : unit testbench of vtnr_coarse against a direct search
+// =============================================================================
+
+module tb_coarse;
+  import vtnr_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned MAX_FRAMES = 12;
+  localparam int unsigned MAX_DEC_H = MAX_HEIGHT / DEC_FACTOR;
+  localparam int unsigned LB_ROOM = LB_LINES;
+
+  // ===========================================================================
+  // Clock, reset and unit
+  // ===========================================================================
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  ctx_t         [  NUM_CTX-1:0] ctx_table;
+  slot_commit_t [NUM_SLOTS-1:0] slot_commit;
+  logic                         dec_valid = 1'b0;
+  dec_beat_t                    dec_beat;
+  logic                         in_valid = 1'b0;
+  logic                         in_ready;
+  desc_t                        in_desc;
+  logic                         out_valid;
+  logic                         out_ready = 1'b0;
+  desc_t                        out_desc;
+  logic                         post_valid;
+  logic                         post_ready = 1'b0;
+  cache_post_t                  post;
+  logic                         req_valid;
+  logic                         req_ready = 1'b0;
+  dma_rd_req_t                  req;
+  logic                         rd_valid = 1'b0;
+  logic         [   WORD_W-1:0] rd_data;
+  logic                         rd_last = 1'b0;
+  logic                         rd_err = 1'b0;
+
+  always #5 clk = !clk;
+
+  vtnr_coarse u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_ctx_table   (ctx_table),
+      .i_slot_commit (slot_commit),
+      .i_dec_valid   (dec_valid),
+      .i_dec         (dec_beat),
+      .i_desc_valid  (in_valid),
+      .o_desc_ready  (in_ready),
+      .i_desc        (in_desc),
+      .o_desc_valid  (out_valid),
+      .i_desc_ready  (out_ready),
+      .o_desc        (out_desc),
+      .o_post_valid  (post_valid),
+      .i_post_ready  (post_ready),
+      .o_post        (post),
+      .o_rd_req_valid(req_valid),
+      .i_rd_req_ready(req_ready),
+      .o_rd_req      (req),
+      .i_rd_valid    (rd_valid),
+      .i_rd_data     (rd_data),
+      .i_rd_last     (rd_last),
+      .i_rd_err      (rd_err)
+  );
+
+  // ===========================================================================
+  // Scenario
+  // ===========================================================================
+
+  string mode;
+  int unsigned seed;
+  int unsigned errors = 0;
+  int unsigned frames;
+  int unsigned watchdog_cycles;
+  int unsigned cycle = 0;
+
+  // memory and flow knobs
+  int unsigned read_latency = 40;
+  int unsigned req_ready_pct = 100;
+  int unsigned out_ready_pct = 100;
+  int unsigned out_gap_max = 120;  // idle cycles of the sink after each descriptor
+  int unsigned out_wait = 0;
+  int unsigned post_ready_pct = 100;
+  int unsigned commit_period = 0;  // cycles per committed row, 0 for all at once
+  bit beat_errors = 1'b0;  // errors only on the beats of bad lines
+  int unsigned bad_line_pct = 0;
+  bit slot_fail = 1'b0;
+  bit perf = 1'b0;
+  bit debug = 1'b0;
+
+  // one frame
+  int unsigned f_width[MAX_FRAMES];
+  int unsigned f_height[MAX_FRAMES];
+  bit f_block16[MAX_FRAMES];
+  int unsigned f_range[MAX_FRAMES];
+  int unsigned f_penalty[MAX_FRAMES];
+  bit f_ref[MAX_FRAMES];
+  int unsigned f_fail_row[MAX_FRAMES];  // of the frame's own slot, when slot_fail
+  int unsigned f_first_line[MAX_FRAMES];  // ring line sequence of its first line
+  int unsigned f_first_row[MAX_FRAMES];  // global block row of its first row
+  geom_t f_geom[MAX_FRAMES];
+  cfg_t f_cfg[MAX_FRAMES];
+  bit f_bad_line[MAX_FRAMES][MAX_DEC_H];
+
+  // decimated frames, [frame][line][sample]
+  logic [PIXEL_W-1:0] dec_image[MAX_FRAMES][][];
+
+  // slot bases, in pages
+  logic [PAGE_W-1:0] slot_base[NUM_SLOTS];
+
+  function automatic int clampi(int value, int low, int high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  function automatic int absi(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic int blocks_of(int size, bit block16);
+    return block16 ? (size + 15) / 16 : (size + 7) / 8;
+  endfunction
+
+  // ===========================================================================
+  // Scenario set-up
+  // ===========================================================================
+
+  task automatic plan_frames();
+    int unsigned line = 0;
+    int unsigned row = 0;
+    int          shift_x;
+    int          shift_y;
+    int          dw;
+    int          dh;
+    int          noise_scale;
+    int unsigned page = 16;
+
+    // every slot gets room for the largest frame of the test
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_base[s] = PAGE_W'(page + s * 4096);
+    end
+
+    for (int f = 0; f < frames; f++) begin
+      case (mode)
+        "wide": begin
+          f_width[f]  = $urandom_range(1000, 1400);
+          f_height[f] = $urandom_range(64, 80);
+        end
+        "sparse": begin
+          f_width[f]  = 1024;
+          f_height[f] = $urandom_range(64, 100);
+        end
+        "full": begin
+          f_width[f]  = MAX_WIDTH;
+          f_height[f] = 64;
+        end
+        "perf8", "perf16": begin
+          f_width[f]  = 512;
+          f_height[f] = 256;
+        end
+        "perf8_wide", "perf16_wide": begin
+          f_width[f]  = 2048;
+          f_height[f] = 128;
+        end
+        default: begin
+          f_width[f]  = $urandom_range(64, 300);
+          f_height[f] = $urandom_range(64, 160);
+        end
+      endcase
+      if (mode == "perf8" || mode == "perf8_wide") f_block16[f] = 1'b0;
+      else if (mode == "perf16" || mode == "perf16_wide") f_block16[f] = 1'b1;
+      else if (f > 0 && $urandom_range(0, 3) != 0) f_block16[f] = f_block16[f-1];
+      else f_block16[f] = 1'($urandom_range(0, 1));
+
+      // a reference needs the same size and block as the frame before
+      f_ref[f] = (f > 0) && (mode != "noref" || $urandom_range(0, 1) == 1);
+      if (f_ref[f]) begin
+        f_width[f]   = f_width[f-1];
+        f_height[f]  = f_height[f-1];
+        f_block16[f] = f_block16[f-1];
+      end
+      f_range[f] = perf ? 16 : $urandom_range(4, 16);
+      f_penalty[f] = (mode == "penalty") ?
+          $urandom_range(0, 255) : ($urandom_range(0, 2) == 0) ? $urandom_range(0, 40) : 0;
+      f_fail_row[f] = $urandom_range(0, blocks_of(f_height[f], f_block16[f]) - 1);
+
+      f_cfg[f] = '0;
+      f_cfg[f].width = DIM_W'(f_width[f]);
+      f_cfg[f].height = DIM_W'(f_height[f]);
+      f_cfg[f].block16 = f_block16[f];
+      f_cfg[f].search_range = RANGE_W'(f_range[f]);
+      f_cfg[f].penalty = 8'(f_penalty[f]);
+      f_cfg[f].depth = DEPTH_16;
+      for (int s = 0; s < NUM_SLOTS; s++) f_cfg[f].slot_base[s] = slot_base[s];
+      f_geom[f] = geom_of(f_cfg[f]);
+
+      f_first_line[f] = line;
+      f_first_row[f] = row;
+      line += blocks_of(f_height[f], f_block16[f]) * (f_block16[f] ? 16 : 8);
+      row += blocks_of(f_height[f], f_block16[f]);
+
+      // images: a shifted copy of the previous one with noise, or fresh texture
+      dw = int'(f_geom[f].dec_width);
+      dh = int'(f_geom[f].dec_height);
+      dec_image[f] = new[dh];
+      shift_x = $urandom_range(0, 6) - 3;
+      shift_y = $urandom_range(0, 6) - 3;
+      noise_scale = (mode == "flat") ? 0 : 1;
+      for (int y = 0; y < dh; y++) begin
+        dec_image[f][y] = new[dw];
+        for (int x = 0; x < dw; x++) begin
+          if (f_ref[f] && $urandom_range(0, 7) != 0) begin
+            dec_image[f][y][x] = dec_image[f-1][clampi(y+shift_y, 0, dh-1)][
+                clampi(x+shift_x, 0, dw-1)] + 16'($urandom_range(0, 3));
+          end else if (mode == "flat") begin
+            dec_image[f][y][x] = 16'(1000 + $urandom_range(0, 1));
+          end else if (mode == "full") begin
+            dec_image[f][y][x] = 16'($urandom_range(0, 65535));
+          end else begin
+            dec_image[f][y][x] =
+                16'((x * 37 + y * 91) % 512 + $urandom_range(0, 255) * noise_scale);
+          end
+        end
+        f_bad_line[f][y] = ($urandom_range(0, 99) < bad_line_pct);
+      end
+      // one bad line a frame, often the first, where each burst is one line
+      if (mode == "sparse") begin
+        f_bad_line[f][($urandom_range(0, 1)==0)?0 : $urandom_range(1, dh-1)] = 1'b1;
+      end
+      for (int y = dh; y < MAX_DEC_H; y++) f_bad_line[f][y] = 1'b0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Frame t-1 in memory
+  // ===========================================================================
+
+  function automatic logic [ADDR_W-1:0] dec_base(int f);
+    return {f_cfg[f].slot_base[f % NUM_SLOTS], PAGE_BITS'(0)} +
+           {(ADDR_W - PAGE_BITS)'(f_geom[f].dec_offset), PAGE_BITS'(0)};
+  endfunction
+
+  // beat at an address of the decimated region of frame f, or a bad flag
+  function automatic logic [WORD_W-1:0] memory_beat(int f, logic [ADDR_W-1:0] addr, output bit bad,
+                                                    output bit in_frame);
+    logic   [WORD_W-1:0] data;
+    longint              offset;
+    int                  stride;
+    int                  y;
+    int                  beat;
+    data     = '0;
+    offset   = (longint'(addr) - longint'(dec_base(f))) / BEAT_BYTES;
+    stride   = int'(f_geom[f].dec_stride);
+    y        = 0;
+    beat     = 0;
+    bad      = 1'b0;
+    in_frame = (offset >= 0) && (offset < longint'(f_geom[f].dec_height) * stride);
+    if (in_frame) begin
+      y    = int'(offset / stride);
+      beat = int'(offset % stride);
+      bad = f_bad_line[f][y];
+      for (int i = 0; i < STRIP_PIXELS; i++) begin
+        if (beat * 16 + i < int'(f_geom[f].dec_width)) begin
+          data[16*i+:16] = dec_image[f][y][beat*16+i];
+        end
+      end
+    end
+    return data;
+  endfunction
+
+  // ===========================================================================
+  // Context table and commit counters
+  // ===========================================================================
+
+  int unsigned desc_frame = 0;  // frame the descriptor driver is in
+  int unsigned commit_rows[NUM_SLOTS];
+
+  task automatic open_frame(int f);
+    ctx_t entry;
+    entry                = '0;
+    entry.valid          = 1'b1;
+    entry.frame          = FRAME_W'(f + 100);
+    entry.cfg            = f_cfg[f];
+    entry.geom           = f_geom[f];
+    entry.slot           = SLOT_W'(f % NUM_SLOTS);
+    entry.num_refs       = f_ref[f] ? 3'd1 : 3'd0;
+    entry.ref_avail      = {3'b000, f_ref[f]};
+    entry.ref_slot[0]    = SLOT_W'((f + NUM_SLOTS - 1) % NUM_SLOTS);
+    entry.ref_slot[1]    = SLOT_W'((f + NUM_SLOTS - 2) % NUM_SLOTS);
+    ctx_table[f%NUM_CTX] = entry;
+  endtask
+
+  // The slot of frame f counts its rows as they would be written, one every
+  // commit_period cycles from the frame's first descriptor.
+  always @(posedge clk) begin
+    if (rst_n && commit_period != 0 && (cycle % commit_period) == 0) begin
+      for (int f = 0; f <= int'(desc_frame); f++) begin
+        int s;
+        s = f % NUM_SLOTS;
+        if (f + NUM_SLOTS > int'(desc_frame) && slot_commit[s].dec_rows < f_geom[f].blocks_y) begin
+          slot_commit[s].dec_rows <= slot_commit[s].dec_rows + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Current decimated lines
+  // ===========================================================================
+
+  int unsigned rows_out = 0;  // global block rows whose last block left the unit
+  int unsigned rows_tapped = 0;  // global block rows whose lines were all sent
+  int unsigned row_first_line[int unsigned];
+
+  task automatic tap_frames();
+    for (int f = 0; f < frames; f++) begin
+      int b;
+      int rows;
+      b = f_block16[f] ? 16 : 8;
+      rows = blocks_of(f_height[f], f_block16[f]);
+      for (int r = 0; r < rows; r++) begin
+        int unsigned g;
+        int unsigned line;
+        g = f_first_row[f] + r;
+        line = f_first_line[f] + r * b;
+        row_first_line[g] = line;
+        // the line buffer holds 48 lines from the oldest row still in use
+        while (rows_out < g && (line + b - row_first_line[rows_out] > LB_ROOM)) begin
+          @(posedge clk);
+        end
+        for (int j = 0; j < b / 4; j++) begin
+          int yd;
+          int stride;
+          yd = r * b / 4 + j;
+          stride = int'(f_geom[f].dec_stride);
+          if (yd >= int'(f_geom[f].dec_height)) break;
+          for (int beat = 0; beat < stride; beat++) begin
+            @(negedge clk);
+            dec_valid      = 1'b1;
+            dec_beat.ctx   = CTX_W'(f % NUM_CTX);
+            dec_beat.group = DEC_GROUP_W'((line + 4 * j) >> 2);
+            dec_beat.beat  = DEC_BEAT_W'(beat);
+            dec_beat.last  = (beat == stride - 1);
+            dec_beat.data  = '0;
+            for (int i = 0; i < STRIP_PIXELS; i++) begin
+              if (beat * 16 + i < int'(f_geom[f].dec_width)) begin
+                dec_beat.data[16*i+:16] = dec_image[f][yd][beat*16+i];
+              end
+            end
+            if (!perf && $urandom_range(0, 3) == 0) begin
+              @(negedge clk);
+              dec_valid = 1'b0;
+            end
+          end
+          @(negedge clk);
+          dec_valid = 1'b0;
+        end
+        rows_tapped = g + 1;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Descriptors in
+  // ===========================================================================
+
+  desc_t       sent_q        [         $];
+  int unsigned frame_first_in[MAX_FRAMES];
+  int          sent_frame_q  [         $];
+
+  task automatic drive_frames();
+    for (int f = 0; f < frames; f++) begin
+      int b;
+      int bxs;
+      int bys;
+      b = f_block16[f] ? 16 : 8;
+      bxs = blocks_of(f_width[f], f_block16[f]);
+      bys = blocks_of(f_height[f], f_block16[f]);
+      desc_frame = f;
+      open_frame(f);
+      commit_rows[f%NUM_SLOTS] = 0;
+      slot_commit[f%NUM_SLOTS] = '0;
+      slot_commit[f%NUM_SLOTS].dec_rows = (commit_period == 0) ? BY_W'(bys) : '0;
+      slot_commit[f%NUM_SLOTS].failed = slot_fail;
+      slot_commit[f%NUM_SLOTS].fail_row = BY_W'(f_fail_row[f]);
+      for (int by = 0; by < bys; by++) begin
+        int unsigned g;
+        g = f_first_row[f] + by;
+        // the row is in the line buffer once its first lines have been tapped
+        while (rows_tapped + 1 < g + 1) @(posedge clk);
+        for (int bx = 0; bx < bxs; bx++) begin
+          desc_t d;
+          d            = '0;
+          d.ctx        = CTX_W'(f % NUM_CTX);
+          d.rowseq     = ROWSEQ_W'(g);
+          d.lb_line    = LB_LINE_W'($urandom_range(0, 47));
+          d.dec_group  = DEC_GROUP_W'((f_first_line[f] + by * b) >> 2);
+          d.bx         = BX_W'(bx);
+          d.by         = BY_W'(by);
+          d.row_last   = (bx == bxs - 1);
+          d.frame_last = (bx == bxs - 1) && (by == bys - 1);
+          d.block_sum  = SUM_W'($urandom);
+          d.dev_sum    = SAD_W'($urandom);
+          d.dev_valid  = 1'($urandom);
+          d.vec_valid  = NUM_REFS'($urandom);
+          d.sad_valid  = NUM_REFS'($urandom);
+          d.vec        = {$urandom, $urandom};
+          d.sad        = {$urandom, $urandom, $urandom};
+          d.failed     = NUM_REFS'($urandom_range(0, 15) == 0 ? $urandom : 0);
+          d.keep       = NUM_REFS'($urandom);
+          @(negedge clk);
+          in_valid = 1'b1;
+          in_desc  = d;
+          @(posedge clk);
+          while (!in_ready) @(posedge clk);
+          sent_q.push_back(d);
+          if (bx == 0 && by == 0) frame_first_in[f] = cycle;
+          sent_frame_q.push_back(f);
+          @(negedge clk);
+          in_valid = 1'b0;
+          if (!perf && $urandom_range(0, 7) == 0) repeat ($urandom_range(1, 30)) @(negedge clk);
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Memory reads
+  // ===========================================================================
+
+  typedef struct {
+    int unsigned       due;
+    logic [ADDR_W-1:0] addr;
+    bit                last;
+    bit                err;
+    int                frame;
+  } beat_t;
+
+  beat_t       beat_q            [         $];
+  int unsigned read_requests = 0;
+  int unsigned read_beats = 0;
+  int unsigned failed_bursts = 0;
+  bit          failed_line       [MAX_FRAMES] [MAX_DEC_H];
+
+  // frame whose reference a request reads, from its context tag
+  function automatic int frame_of_ctx(logic [CTX_W-1:0] ctx);
+    for (int f = frames - 1; f >= 0; f--) begin
+      if ((f % NUM_CTX) == ctx && f <= desc_frame) return f;
+    end
+    return -1;
+  endfunction
+
+  // A request is split as the DMA does: bursts of up to 16 beats that stop
+  // at every 4 KB boundary. A burst with a bad beat fails every line it
+  // touches.
+  task automatic accept_request(dma_rd_req_t r);
+    int                       f;
+    int                       ref_frame;
+    int unsigned              start;
+    int                       left;
+    logic        [ADDR_W-1:0] addr;
+    longint                   first_offset;
+    int                       stride;
+    int                       line_first;
+    int                       line_last;
+    bit                       bad;
+    bit                       in_frame;
+    bit                       burst_bad;
+    beat_t                    b;
+    f         = frame_of_ctx(r.ctx);
+    ref_frame = f - 1;
+    start     = cycle + read_latency;
+    left      = int'(r.beats);
+    addr      = r.addr;
+    read_requests++;
+    if (debug) $display("%0d request addr 0x%0h beats %0d ctx %0d", cycle, r.addr, r.beats, r.ctx);
+    if (f < 1 || !f_ref[f]) begin
+      $display("ERROR request for ctx %0d with no reference frame", r.ctx);
+      errors++;
+      return;
+    end
+    stride = int'(f_geom[ref_frame].dec_stride);
+    first_offset = longint'(r.addr - dec_base(ref_frame)) / BEAT_BYTES;
+    if (r.addr[4:0] != 0 || first_offset < 0 || (first_offset % stride) != 0 ||
+        (int'(r.beats) % stride) != 0 || r.beats == 0 || r.beats > 256) begin
+      $display("ERROR request addr 0x%0h beats %0d not whole lines of frame %0d", r.addr, r.beats,
+               ref_frame);
+      errors++;
+    end
+    if (r.slot != SLOT_W'(ref_frame % NUM_SLOTS) || r.frame != FRAME_W'(f + 100)) begin
+      $display("ERROR request slot %0d frame %0d", r.slot, r.frame);
+      errors++;
+    end
+    line_last = int'((first_offset + longint'(r.beats) - 1) / stride);
+    if (((4 * line_last) / (f_block16[f] ? 16 : 8)) >= int'(slot_commit[ref_frame % NUM_SLOTS].dec_rows)) begin
+      $display("ERROR request reads line %0d before its row is committed (%0d rows)", line_last,
+               slot_commit[ref_frame%NUM_SLOTS].dec_rows);
+      errors++;
+    end
+    while (left > 0) begin
+      int burst;
+      int page_left;
+      burst = 16;
+      page_left = 128 - int'(addr[11:5]);
+      if (page_left < burst) burst = page_left;
+      if (left < burst) burst = left;
+      burst_bad = 1'b0;
+      for (int k = 0; k < burst; k++) begin
+        void'(memory_beat(ref_frame, addr + ADDR_W'(k * 32), bad, in_frame));
+        burst_bad |= bad;
+      end
+      if (burst_bad) begin
+        failed_bursts++;
+        line_first = int'((longint'(addr - dec_base(ref_frame)) / BEAT_BYTES) / stride);
+        line_last  = int'((longint'(addr - dec_base(ref_frame)) / BEAT_BYTES + burst - 1) / stride);
+        for (int y = line_first; y <= line_last; y++) failed_line[ref_frame][y] = 1'b1;
+      end
+      for (int k = 0; k < burst; k++) begin
+        void'(memory_beat(ref_frame, addr, bad, in_frame));
+        b.due   = start;
+        b.addr  = addr;
+        b.last  = (left == 1);
+        b.err   = beat_errors ? bad : burst_bad;
+        b.frame = ref_frame;
+        beat_q.push_back(b);
+        addr += ADDR_W'(32);
+        left--;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && req_valid && req_ready) begin
+      accept_request(req);
+    end
+  end
+
+  always @(negedge clk) begin
+    bit bad;
+    bit in_frame;
+    req_ready = rst_n && ($urandom_range(0, 99) < req_ready_pct);
+    rd_valid  = 1'b0;
+    rd_last   = 1'b0;
+    rd_err    = 1'b0;
+    if (rst_n && beat_q.size() != 0 && beat_q[0].due <= cycle && (perf || $urandom_range(
+            0, 9
+        ) != 0)) begin
+      beat_t b;
+      b = beat_q.pop_front();
+      rd_valid = 1'b1;
+      rd_last = b.last;
+      rd_err = b.err;
+      rd_data = memory_beat(b.frame, b.addr, bad, in_frame);
+      // data of a failed beat is undefined
+      if (b.err) rd_data = {8{$urandom}};
+      read_beats++;
+      if (debug) $display("%0d beat addr 0x%0h last %0d", cycle, b.addr, b.last);
+    end
+    if (out_valid && out_ready) out_wait = $urandom_range(0, out_gap_max);
+    else if (out_wait != 0) out_wait--;
+    out_ready  = (out_wait == 0) && ($urandom_range(0, 99) < out_ready_pct);
+    post_ready = ($urandom_range(0, 99) < post_ready_pct);
+  end
+
+  // ===========================================================================
+  // Reference search
+  // ===========================================================================
+
+  function automatic logic [PIXEL_W-1:0] sample (int f, int x, int y);
+    return dec_image[f][clampi(y, 0, int'(f_geom[f].dec_height)-1)][
+        clampi(x, 0, int'(f_geom[f].dec_width)-1)];
+  endfunction
+
+  // best (cx, cy) of one block, and whether its window holds a failed line
+  task automatic search_block(int f, int bx, int by, int lx, int ly, output int best_x,
+                              output int best_y, output bit window_bad);
+    int     c;
+    int     dw;
+    int     dh;
+    int     xs        [4];
+    int     ys        [4];
+    longint best_cost;
+    int     best_size;
+    int     b;
+    c = (f_range[f] + 3) / 4;
+    dw = int'(f_geom[f].dec_width);
+    dh = int'(f_geom[f].dec_height);
+    best_cost = -1;
+    best_size = 0;
+    b = f_block16[f] ? 16 : 8;
+    for (int k = 0; k < 4; k++) begin
+      xs[k] = clampi(f_block16[f] ? 4 * bx + k : 2 * bx - 1 + k, 0, dw - 1);
+      ys[k] = clampi(f_block16[f] ? 4 * by + k : 2 * by - 2 + k, 0, dh - 1);
+    end
+    for (int cy = -c; cy <= c; cy++) begin
+      for (int cx = -c; cx <= c; cx++) begin
+        longint sad;
+        longint cost;
+        int     size;
+        sad  = 0;
+        size = absi(cx) + absi(cy);
+        for (int j = 0; j < 4; j++) begin
+          for (int i = 0; i < 4; i++) begin
+            sad +=
+                absi(int'(sample (f, xs[i], ys[j])) - int'(sample (f - 1, xs[i] + cx, ys[j] + cy)));
+          end
+        end
+        cost = sad + f_penalty[f] * (absi(cx - lx) + absi(cy - ly));
+        if (best_cost < 0 || cost < best_cost || (cost == best_cost && size < best_size)) begin
+          best_cost = cost;
+          best_size = size;
+          best_x    = cx;
+          best_y    = cy;
+        end
+      end
+    end
+    window_bad = 1'b0;
+    for (int y = clampi(ys[0] - c, 0, dh - 1); y <= clampi(ys[3] + c, 0, dh - 1); y++) begin
+      if (failed_line[f-1][y]) window_bad = 1'b1;
+      if (slot_fail && (4 * y) / b >= int'(f_fail_row[f-1])) window_bad = 1'b1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Descriptors out
+  // ===========================================================================
+
+  typedef struct {
+    int          ctx;
+    bit          care;
+    logic [14:0] x0;
+    logic [14:0] y0;
+    int          size;
+  } post_want_t;
+
+  post_want_t  post_q              [         $];
+  int unsigned out_count = 0;
+  int unsigned ref_blocks = 0;
+  int unsigned failed_blocks = 0;
+  int unsigned nonzero_vectors = 0;
+  int          left_x = 0;
+  int          left_y = 0;
+  bit          sticky = 1'b0;
+  int unsigned frame_first_out     [MAX_FRAMES];
+  int unsigned frame_last_out      [MAX_FRAMES];
+  int unsigned frame_blocks        [MAX_FRAMES];
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      desc_t      want;
+      int         f;
+      int         bx;
+      int         by;
+      int         best_x;
+      int         best_y;
+      bit         window_bad;
+      int         cx;
+      int         cy;
+      int         b;
+      post_want_t pw;
+      if (sent_q.size() == 0) begin
+        $display("ERROR descriptor out with none in");
+        errors++;
+      end else begin
+        want = sent_q.pop_front();
+        f    = sent_frame_q.pop_front();
+        bx = int'(want.bx);
+        by = int'(want.by);
+        b  = f_block16[f] ? 16 : 8;
+        if (bx == 0 && by == 0) begin
+          sticky = 1'b0;
+          frame_first_out[f] = cycle;
+          frame_blocks[f] = 0;
+        end
+        frame_last_out[f] = cycle;
+        frame_blocks[f]++;
+        if (bx == 0) begin
+          left_x = 0;
+          left_y = 0;
+        end
+        if (f_ref[f]) begin
+          search_block(f, bx, by, left_x, left_y, best_x, best_y, window_bad);
+          sticky |= window_bad;
+          ref_blocks++;
+          left_x = $signed(out_desc.coarse.x);
+          left_y = $signed(out_desc.coarse.y);
+          if (!sticky) begin
+            want.coarse.x = vec_comp_t'(best_x);
+            want.coarse.y = vec_comp_t'(best_y);
+            if (best_x != 0 || best_y != 0) nonzero_vectors++;
+          end else begin
+            want.coarse = out_desc.coarse;
+            failed_blocks++;
+          end
+          want.failed[0] = want.failed[0] | sticky;
+          cx = clampi(4 * $signed(out_desc.coarse.x), -int'(f_range[f]), int'(f_range[f]));
+          cy = clampi(4 * $signed(out_desc.coarse.y), -int'(f_range[f]), int'(f_range[f]));
+          pw.ctx = f % NUM_CTX;
+          pw.care = !sticky;
+          pw.x0 = 15'(bx * b + cx - 3);
+          pw.y0 = 15'(by * b + cy - 3);
+          pw.size = b + 6;
+          post_q.push_back(pw);
+        end
+        if (out_desc !== want) begin
+          $display(
+              "ERROR frame %0d block (%0d, %0d): out coarse (%0d, %0d) failed %b, want (%0d, %0d) failed %b%s",
+              f, bx, by, $signed(out_desc.coarse.x), $signed(out_desc.coarse.y), out_desc.failed,
+              $signed(want.coarse.x), $signed(want.coarse.y), want.failed,
+              (out_desc.coarse == want.coarse && out_desc.failed == want.failed) ? ", other fields differ" : "");
+          errors++;
+        end
+        out_count++;
+        if (want.row_last) rows_out++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Posts
+  // ===========================================================================
+
+  int unsigned posts_seen = 0;
+  int unsigned posts_dropped = 0;
+  cache_post_t got_post_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && post_valid && post_ready) begin
+      got_post_q.push_back(post);
+      posts_seen++;
+    end
+  end
+
+  // Posts come in block order and may be dropped when the cache is slow, so
+  // they are matched against the blocks' posts once every block is out.
+  task automatic check_posts();
+    cache_post_t got;
+    post_want_t  pw;
+    bit          found;
+    while (got_post_q.size() != 0) begin
+      got   = got_post_q.pop_front();
+      found = 1'b0;
+      while (post_q.size() != 0 && !found) begin
+        pw = post_q.pop_front();
+        if (pw.ctx == int'(got.ctx) && int'(got.width) == pw.size && int'(got.height) == pw.size &&
+            (!pw.care || (got.x0 == pw.x0 && got.y0 == pw.y0))) begin
+          found = 1'b1;
+        end else if (post_ready_pct == 100) begin
+          $display("ERROR post ctx %0d (%0d, %0d) %0dx%0d, want ctx %0d (%0d, %0d) %0d", got.ctx,
+                   int'($signed(got.x0)), int'($signed(got.y0)), got.width, got.height, pw.ctx,
+                   int'($signed(pw.x0)), int'($signed(pw.y0)), pw.size);
+          errors++;
+          found = 1'b1;
+        end else begin
+          posts_dropped++;
+        end
+      end
+      if (!found) begin
+        $display("ERROR post with no matching block");
+        errors++;
+      end
+    end
+    if (post_ready_pct == 100 && post_q.size() != 0) begin
+      $display("ERROR %0d posts missing", post_q.size());
+      errors++;
+    end
+    posts_dropped += post_q.size();
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  initial begin
+    int unsigned total_blocks = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    debug = $test$plusargs("debug");
+    void'($urandom(seed));
+    frames = 6;
+    watchdog_cycles = 4_000_000;
+    case (mode)
+      "errors": begin
+        bad_line_pct = 4;
+      end
+      "beat_errors": begin
+        bad_line_pct = 4;
+        beat_errors  = 1'b1;
+      end
+      "slot_fail":    slot_fail = 1'b1;
+      "commit":       commit_period = 400;
+      "stall": begin
+        read_latency   = 150;
+        req_ready_pct  = 40;
+        out_ready_pct  = 30;
+        post_ready_pct = 3;
+      end
+      "sparse": begin
+        frames      = 4;
+        beat_errors = 1'b1;
+      end
+      "wide", "full": frames = 3;
+      "perf8", "perf16", "perf8_wide", "perf16_wide": begin
+        frames       = 3;
+        out_gap_max  = 0;
+        perf         = 1'b1;
+        read_latency = 200;
+      end
+      default:        ;
+    endcase
+    for (int f = 0; f < MAX_FRAMES; f++) begin
+      for (int y = 0; y < MAX_DEC_H; y++) failed_line[f][y] = 1'b0;
+    end
+    ctx_table   = '0;
+    slot_commit = '0;
+    dec_beat    = '0;
+    in_desc     = '0;
+    plan_frames();
+    for (int f = 0; f < frames; f++)
+    total_blocks += blocks_of(f_width[f], f_block16[f]) * blocks_of(f_height[f], f_block16[f]);
+    $display("tb_coarse: mode %s seed %0d, %0d frames, %0d blocks", mode, seed, frames,
+             total_blocks);
+
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    fork
+      tap_frames();
+      drive_frames();
+      begin
+        while (out_count < total_blocks && cycle < watchdog_cycles) @(posedge clk);
+      end
+    join_any
+    while (out_count < total_blocks && cycle < watchdog_cycles) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    if (cycle >= watchdog_cycles) begin
+      $display("ERROR watchdog: %0d of %0d blocks out after %0d cycles", out_count, total_blocks,
+               cycle);
+      errors++;
+    end
+    if (sent_q.size() != 0) begin
+      $display("ERROR %0d descriptors still in_frame", sent_q.size());
+      errors++;
+    end
+    check_posts();
+    if (beat_q.size() != 0) begin
+      $display("ERROR %0d read beats not delivered", beat_q.size());
+      errors++;
+    end
+
+    $display("RESULT blocks %0d, with reference %0d, failed %0d, non-zero vectors %0d", out_count,
+             ref_blocks, failed_blocks, nonzero_vectors);
+    $display("RESULT read requests %0d, beats %0d, failed bursts %0d, posts %0d (dropped %0d)",
+             read_requests, read_beats, failed_bursts, posts_seen, posts_dropped);
+    for (int f = 1; f < frames; f++) begin
+      if (f_ref[f] && frame_blocks[f] > 1) begin
+        real rate;
+        int  b;
+        b    = f_block16[f] ? 16 : 8;
+        rate = real'(frame_last_out[f] - frame_first_out[f]) / real'(frame_blocks[f] - 1);
+        $write("RESULT frame %0d %0dx%0d B=%0d R=%0d: %0d blocks, ", f, f_width[f], f_height[f], b,
+               f_range[f], frame_blocks[f]);
+        $display("%0.1f cycles per block, first block out %0d cycles after it came in", rate,
+                 frame_first_out[f] - frame_first_in[f]);
+        // the rate limit holds with the source, sink and memory never in the way
+        if (perf && rate > 0.9 * b * b) begin
+          $display("ERROR frame %0d: %0.1f cycles per block, limit %0.1f", f, rate, 0.9 * b * b);
+          errors++;
+        end
+      end
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED, %0d errors", errors);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cycle == watchdog_cycles) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+endmodule
+

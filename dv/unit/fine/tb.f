@@ -1,0 +1,3 @@
+-f rtl/vtnr.f
+dv/unit/fine/tb_fine_pkg.sv
+dv/unit/fine/tb_fine.sv
