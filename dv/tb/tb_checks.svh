@@ -79,6 +79,10 @@ function automatic void report_rules();
       $sformatf("%s: %0d cycles, first at cycle %0d", kind, rule_count[kind], rule_first[kind]));
 endfunction
 
+// read beats for the performance figures
+always @(posedge clk)
+  if (rst_n === 1'b1 && rvalid === 1'b1 && rready === 1'b1 && perf != null) perf.read_beat();
+
 // ===========================================================================
 // Watchdog
 // ===========================================================================
@@ -236,14 +240,19 @@ function automatic void check_dram(vtnr_model_frame frame);
   for (int unsigned index = 0; index < geom.blocks_x * geom.blocks_y; index++) begin
     longint unsigned       addr = field_base + longint'(index) * 16;
     logic            [7:0] want                                     [16];
+    bit              [3:0] valid = frame.field_valid[index];
+    bit              [3:0] defined = frame.vectors_to_compare(index);
     foreach (want[b]) want[b] = 8'h0;
     for (int k = 0; k < 4; k++) begin
       want[2*k]   = frame.field_vx[index][k];
       want[2*k+1] = frame.field_vy[index][k];
     end
-    want[8] = {4'h0, frame.field_valid[index]};
+    want[8] = {4'h0, valid};
     for (int b = 0; b < 16; b++) begin
       logic [7:0] got = mem_byte(addr + b);
+
+      // undefined vectors, those with their valid flag clear
+      if (b < 8 && !defined[b/2]) continue;
       if (got !== want[b]) begin
         if (wrong == 0)
           first = $sformatf(
@@ -262,6 +271,7 @@ function automatic void check_dram(vtnr_model_frame frame);
   if (wrong > 0)
     vtnr_tb_log::error(
         $sformatf("field region: %s, first wrong entry %s, %0d bytes wrong", where, first, wrong));
+  if (truth_x.exists(frame.frame_num)) measure_accuracy(frame, geom, field_base);
   dram_frames_checked++;
 endfunction
 
@@ -289,4 +299,105 @@ endtask
 
 function automatic void check_dram_remaining();
   while (scoreboard.dram_pending.size() > 0) check_dram(scoreboard.dram_pending.pop_front());
+endfunction
+
+// ===========================================================================
+// Motion accuracy
+// ===========================================================================
+
+// True vector to reference index 0 per frame number, quarter pixels
+int          truth_x            [int unsigned];
+int          truth_y            [int unsigned];
+int unsigned accuracy_blocks    = 0;
+int unsigned accuracy_hits      = 0;
+int unsigned accuracy_edge      = 0;
+int unsigned accuracy_edge_hits = 0;
+int unsigned accuracy_flat      = 0;
+int unsigned accuracy_model     = 0;
+
+// Reads vector index 0 of every entry from DRAM. A block counts when its
+// mean absolute deviation reaches 8 x 2^(D-8) and the true displaced block,
+// with the interpolation samples, lies inside the frame. Textured blocks that
+// match against clamped samples are counted apart and only reported.
+function automatic void measure_accuracy(vtnr_model_frame frame, vtnr_tb_geom geom,
+                                         longint unsigned field_base);
+  vtnr_model_cfg cfg = frame.cfg;
+  int            block = int'(geom.block);
+  int            width = int'(cfg.width);
+  int            height = int'(cfg.height);
+  int            true_x = truth_x[frame.frame_num];
+  int            true_y = truth_y[frame.frame_num];
+  longint        threshold = longint'(8) << (vtnr_model::depth_bits(cfg.depth_code) - 8);
+
+  for (int by = 0; by < int'(geom.blocks_y); by++) begin
+    for (int bx = 0; bx < int'(geom.blocks_x); bx++) begin
+      longint unsigned addr = field_base + longint'(by * geom.blocks_x + bx) * 16;
+      logic      [7:0] flags = mem_byte(addr + 8);
+      int              got_x = int'($signed(mem_byte(addr)));
+      int              got_y = int'($signed(mem_byte(addr + 1)));
+      longint          sum = 0;
+      longint          dev = 0;
+      int              mean;
+      bit              interior;
+      bit              hit;
+
+      // statistics of the block as in the specification, edge replicated
+      for (int j = 0; j < block; j++)
+      for (int i = 0; i < block; i++)
+      sum += frame.stored_pix[clamp_int(by * block + j, 0, height - 1) * width +
+                              clamp_int(bx * block + i, 0, width - 1)];
+      mean = int'((sum + block * block / 2) / (block * block));
+      for (int j = 0; j < block; j++)
+      for (int i = 0; i < block; i++) begin
+        int value = frame.stored_pix[clamp_int(by * block + j, 0, height - 1) * width +
+                                     clamp_int(bx * block + i, 0, width - 1)];
+        dev += (value > mean) ? value - mean : mean - value;
+      end
+      if (dev < threshold * block * block) begin
+        accuracy_flat++;
+        continue;
+      end
+
+      interior = (bx + 1) * block <= width && (by + 1) * block <= height &&
+          bx * block + (true_x >>> 2) >= 0 && by * block + (true_y >>> 2) >= 0 &&
+          (bx + 1) * block + (true_x >>> 2) < width && (by + 1) * block + (true_y >>> 2) < height;
+      hit = flags[0] && near_vector(got_x, got_y, true_x, true_y);
+      if (interior) begin
+        int index = by * int'(geom.blocks_x) + bx;
+        accuracy_blocks++;
+        if (frame.field_valid[index][0] &&
+            near_vector(int'($signed(frame.field_vx[index][0])),
+                        int'($signed(frame.field_vy[index][0])), true_x, true_y))
+          accuracy_model++;
+        if (hit) accuracy_hits++;
+        else
+          vtnr_tb_log::debug($sformatf(
+                             "frame %0d block %0d,%0d vector %0d,%0d flag %0b, model %0d,%0d, true %0d,%0d",
+                             frame.frame_num,
+                             bx,
+                             by,
+                             got_x,
+                             got_y,
+                             flags[0],
+                             int'($signed(frame.field_vx[index][0])),
+                             int'($signed(frame.field_vy[index][0])),
+                             true_x,
+                             true_y
+                             ));
+      end else begin
+        accuracy_edge++;
+        if (hit) accuracy_edge_hits++;
+      end
+    end
+  end
+endfunction
+
+// both components within one quarter pixel
+function automatic bit near_vector(int got_x, int got_y, int want_x, int want_y);
+  return got_x - want_x >= -1 && got_x - want_x <= 1 && got_y - want_y >= -1 &&
+      got_y - want_y <= 1;
+endfunction
+
+function automatic int clamp_int(int value, int low, int high);
+  return (value < low) ? low : (value > high) ? high : value;
 endfunction

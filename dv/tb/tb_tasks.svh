@@ -174,6 +174,7 @@ task automatic finish_run();
   repeat (200) @(posedge clk);
 
   check_dram_remaining();
+  if (truth_x.size() > 0) report_accuracy();
 
   // registers
   apb.read(REG_STATUS, status);

@@ -710,7 +710,7 @@ task automatic test_registers();
   apb.write(12'h030, 32'hFFFF_FFFF);
   apb.write(12'h3FC, 32'hFFFF_FFFF);
 
-  // statistics window reads zero in this build
+  // statistics window reads zero before the first frame
   for (int i = 0; i < 256; i++) apb.check(REG_STATS + 12'(4 * i), 32'h0, 32'hFFFF_FFFF, "STATS");
 
   // requests without a start of frame stay pending
@@ -776,32 +776,71 @@ endtask
 // ===========================================================================
 
 // Frames of the given size back to back, with the memory conditions of the
-// throughput target. Periods are taken once the history list is full.
+// throughput target. Periods are taken once the history list is full. The
+// content moves by whole pixels unless +motion names a conflict pattern, and
+// +content=speckle replaces it with flat speckle that is new in every frame.
 task automatic test_throughput();
-  int unsigned width = 512;
-  int unsigned height = 512;
-  int unsigned block16 = 1;
-  int unsigned stall = 0;
-  int unsigned frames;
+  int unsigned      width = 512;
+  int unsigned      height = 512;
+  int unsigned      block16 = 1;
+  int unsigned      stall = 0;
+  int unsigned      judge = 1;
+  int unsigned      range = 16;
+  int unsigned      penalty = 0;
+  string            motion = "global";
+  string            content = "texture";
+  int unsigned      frames;
+  vtnr_motion_scene moving;
 
   void'($value$plusargs("width=%d", width));
   void'($value$plusargs("height=%d", height));
   void'($value$plusargs("block16=%d", block16));
   void'($value$plusargs("stall=%d", stall));
+  void'($value$plusargs("judge=%d", judge));
+  void'($value$plusargs("range=%d", range));
+  void'($value$plusargs("motion=%s", motion));
+  void'($value$plusargs("content=%s", content));
   reset_block(10);
   cfg = new();
   if (!cfg.randomize() with {
         size_kind == SIZE_SMALL;
         depth_code == 1;
         hist_depth == 5;
+        excl_mult == 48;
+        cut_fraction == 128;
         weight == 256;
       })
     vtnr_tb_log::error("register set randomization failed");
-  cfg.width   = width;
-  cfg.height  = height;
-  cfg.block16 = block16[0];
+  void'($value$plusargs("penalty=%d", penalty));
+  cfg.width        = width;
+  cfg.height       = height;
+  cfg.block16      = block16[0];
+  cfg.search_range = range;
+  cfg.penalty      = penalty;
   cfg.place_slots();
-  scene = new_scene(cfg, SCENE_SPECKLE);
+
+  if (content == "speckle") begin
+    moving = new(width, height, cfg.depth_bits(), 0);
+    moving.speckle_percent = 100;
+  end else begin
+    moving = new(width, height, cfg.depth_bits());
+    moving.speckle_percent = 30;
+  end
+  case (motion)
+    "global": moving.set_steps('{8, -4, -8, 4}, '{4, 8, -4, -8});
+    "opposite": begin
+      moving.motion = MOTION_OPPOSITE;
+      moving.set_steps('{4}, '{16});
+    end
+    "rotation": begin
+      moving.motion     = MOTION_ROTATION;
+      moving.angle_step = 0.01;
+    end
+    "none": ;
+    default: vtnr_tb_log::error($sformatf("unknown motion %s", motion));
+  endcase
+  scene = moving;
+
   u_mem.set_read_latency(200);
   u_mem.set_ready_percent(70, 70, 70);
   u_mem.set_resp_gap_percent(0, 0);
@@ -809,10 +848,11 @@ task automatic test_throughput();
     source.gap_percent = 30;
     sink.ready_percent = 70;
   end
-  frames = frames_override != 0 ? frames_override : 6;
+  frames = frames_override != 0 ? frames_override : 8;
   perf.configure(width, height, cfg.block(), 4);
-  perf_judge = (stall == 0);
-  perf_label = $sformatf("%0dx%0d block %0d", width, height, cfg.block());
+  perf_judge = (stall == 0) && (judge != 0);
+  perf_label = $sformatf("%0dx%0d block %0d range %0d penalty %0d %s %s", width, height,
+                         cfg.block(), cfg.search_range, cfg.penalty, content, motion);
   if (stall != 0) perf_label = {perf_label, " with 70% video stalls"};
   commit_set(cfg);
   send_frames(scene, frames);
@@ -1166,10 +1206,10 @@ task automatic test_timing_independence();
 endtask
 
 // ===========================================================================
-// Speckle reduction on the static phantom
+// Speckle reduction on the phantoms
 // ===========================================================================
 
-// Echo regions of dv/scripts/make_phantoms.py (region_levels, no offset):
+// Echo regions of dv/scripts/make_phantoms.py (region_levels, before the offset):
 // 1 is the bright disc centred at (0.35 W, 0.45 H) with radius 0.2 min(W, H),
 // 2 is the dark box 0.6 W < x < 0.9 W, 0.55 H < y < 0.85 H, which is drawn
 // over the disc, and 0 is the background.
@@ -1235,8 +1275,11 @@ function automatic bit load_phantom(string path, output int width, output int he
 endfunction
 
 // Mean over the frames of the spatial standard deviation in each region.
+// Moving regions follow speckle_motion of make_phantoms.py, offset by f
+// pixels right and f / 2 down in frame f.
 function automatic void region_deviation(pix_array_t images[$], int first, int last, int width,
-                                         int height, int unsigned mask, output real deviation[3]);
+                                         int height, int unsigned mask, bit moving,
+                                         output real deviation[3]);
   foreach (deviation[r]) deviation[r] = 0.0;
   for (int f = first; f <= last; f++) begin
     real sum[3];
@@ -1249,7 +1292,8 @@ function automatic void region_deviation(pix_array_t images[$], int first, int l
     end
     for (int y = 0; y < height; y++)
     for (int x = 0; x < width; x++) begin
-      int  region = phantom_region(x, y, width, height);
+      int  region = moving ? phantom_region(x - f, y - f / 2, width, height) :
+                             phantom_region(x, y, width, height);
       real value = real'(images[f][y*width+x] & mask);
       sum[region] += value;
       square[region] += value * value;
@@ -1262,8 +1306,7 @@ function automatic void region_deviation(pix_array_t images[$], int first, int l
   end
 endfunction
 
-task automatic test_speckle_static();
-  string       path = "dv/tests/cases/speckle_static.hex";
+task automatic test_speckle(string path, string label, bit moving);
   string       names                                      [3] = '{"background", "disc", "box"};
   pix_array_t  images                                     [$];
   int          width;
@@ -1284,6 +1327,8 @@ task automatic test_speckle_static();
                     "%s: %0dx%0d, %0d frames, depth %0d", path, width, height, frames, depth));
   sink.kept.delete();
   sink.keep = 1'b1;
+  scoreboard.kept.delete();
+  scoreboard.keep = 1'b1;
 
   for (int pass = 0; pass < 2; pass++) begin
     vtnr_tb_cfg set = new();
@@ -1312,23 +1357,30 @@ task automatic test_speckle_static();
 
   wait_source_idle();
   monitor.end_of_input();
-  while (sink.kept.size() < 2 * frames * width * height) @(posedge clk);
+  while (sink.kept.size() < 2 * frames * width * height ||
+         scoreboard.kept.size() < 2 * frames) @(posedge clk);
   sink.keep = 1'b0;
+  scoreboard.keep = 1'b0;
 
   // frames from the fifth on have four references
   for (int pass = 0; pass < 2; pass++) begin
     pix_array_t outputs         [$];
+    pix_array_t expected        [$];
     real        input_deviation [3];
     real        output_deviation[3];
+    real        model_deviation [3];
     real        ratio;
     real        worst = 0.0;
+    real        model_worst = 0.0;
     for (int f = 0; f < frames; f++) begin
       pix_array_t image = new[width * height];
       foreach (image[i]) image[i] = sink.kept[(pass*frames+f)*width*height+i].data;
       outputs.push_back(image);
+      expected.push_back(scoreboard.kept[pass*frames+f].out_pix);
     end
-    region_deviation(images, 4, frames - 1, width, height, mask, input_deviation);
-    region_deviation(outputs, 4, frames - 1, width, height, mask, output_deviation);
+    region_deviation(images, 4, frames - 1, width, height, mask, moving, input_deviation);
+    region_deviation(outputs, 4, frames - 1, width, height, mask, moving, output_deviation);
+    region_deviation(expected, 4, frames - 1, width, height, mask, moving, model_deviation);
     foreach (input_deviation[r]) begin
       ratio = (output_deviation[r] > 0.0) ? input_deviation[r] / output_deviation[r] : 0.0;
       vtnr_tb_log::info($sformatf(
@@ -1340,14 +1392,26 @@ task automatic test_speckle_static();
                         ratio
                         ));
       if (r == 0 || ratio < worst) worst = ratio;
+      ratio = (model_deviation[r] > 0.0) ? input_deviation[r] / model_deviation[r] : 0.0;
+      if (r == 0 || ratio < model_worst) model_worst = ratio;
     end
+    vtnr_tb_log::info($sformatf(
+                      "block %0d: the model's own output frames give a smallest ratio of %.3f",
+                      pass == 0 ? 16 : 8,
+                      model_worst
+                      ));
     $display(
-        "RESULT speckle_static %.3f limit 1.6 %s (block %0d, smallest ratio of the three regions, frames 4 to %0d, zero-motion case only, the moving case needs the estimators)",
-        worst, vtnr_tb_log::verdict(1'b1, worst >= 1.6), pass == 0 ? 16 : 8, frames - 1);
+        "RESULT %s %.3f limit 1.6 %s (block %0d, smallest ratio of the three regions, frames 4 to %0d)",
+        label, worst, vtnr_tb_log::verdict(1'b1, worst >= 1.6), pass == 0 ? 16 : 8, frames - 1);
     if (worst < 1.6)
       vtnr_tb_log::error(
-          $sformatf("speckle reduction %.3f at block %0d below 1.6", worst, pass == 0 ? 16 : 8));
+          $sformatf("%s: speckle reduction %.3f at block %0d below 1.6", label, worst,
+                    pass == 0 ? 16 : 8));
   end
+endtask
+
+task automatic test_speckle_static();
+  test_speckle("dv/tests/cases/speckle_static.hex", "speckle_static", 1'b0);
 endtask
 
 // ===========================================================================
@@ -1392,6 +1456,8 @@ task automatic run_test(string name);
     "speckle_static":                test_speckle_static();
     default: begin
       bit known;
+      run_motion_test(name, known);
+      if (known) return;
       run_port_test(name, known);
       if (known) return;
       vtnr_tb_log::error($sformatf("unknown test %s", name));

@@ -198,6 +198,7 @@ module tb_top;
   int unsigned             seed;
   int unsigned             watchdog_limit;
   int unsigned             frames_override;
+  int unsigned             estimators;
 
   // end-of-run expectations a test may change
   bit                      expect_frames = 1'b1;
@@ -211,6 +212,7 @@ module tb_top;
   `include "tb_checks.svh"
   `include "tb_tasks.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_motion.svh"
   `include "tb_tests_ports.svh"
   `include "tb_coverage.svh"
 
@@ -223,20 +225,21 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 100000;
     if (!$value$plusargs("frames=%d", frames_override)) frames_override = 0;
+    if (!$value$plusargs("estimators=%d", estimators)) estimators = 1;
     process::self().srandom(seed);
     vtnr_tb_log::test_name = test_name;
     vtnr_tb_log::seed      = seed;
     vtnr_tb_log::verbose   = $test$plusargs("verbose");
 
-    model                  = new();
-    // the statistics unit is part of this build, the estimators are not
-    model.stats_present    = 1'b1;
-    apb                    = new(apb_if);
-    source                 = new(s_if);
-    scoreboard             = new();
-    perf                   = new();
-    sink                   = new(m_if, scoreboard, perf);
-    monitor                = new(s_if, apb_if, model, scoreboard, perf);
+    model                    = new();
+    model.stats_present      = 1'b1;
+    model.estimators_present = estimators != 0;
+    apb                      = new(apb_if);
+    source                   = new(s_if);
+    scoreboard               = new();
+    perf                     = new();
+    sink                     = new(m_if, scoreboard, perf);
+    monitor                  = new(s_if, apb_if, model, scoreboard, perf);
     apb.idle();
 
     fork
@@ -246,7 +249,8 @@ module tb_top;
       dram_trigger();
     join_none
 
-    vtnr_tb_log::info($sformatf("test %s seed %0d", test_name, seed));
+    vtnr_tb_log::info($sformatf("test %s seed %0d, estimators in the model %0d", test_name, seed,
+                                estimators != 0));
     run_test(test_name);
     finish_run();
   end

@@ -16,6 +16,9 @@ class vtnr_perf_monitor;
   longint unsigned sof_cycles     [$];
   longint unsigned latency_max         = 0;
   longint unsigned latency_lines       = 0;
+  longint unsigned latency_over        = 0;
+  longint unsigned read_beats          = 0;
+  longint unsigned sof_reads      [$];
   longint unsigned in_pixels           = 0;
   longint unsigned out_pixels          = 0;
   longint unsigned inflight_max        = 0;
@@ -25,6 +28,9 @@ class vtnr_perf_monitor;
     sof_cycles.delete();
     latency_max   = 0;
     latency_lines = 0;
+    latency_over  = 0;
+    read_beats    = 0;
+    sof_reads.delete();
     in_pixels     = 0;
     out_pixels    = 0;
     inflight_max  = 0;
@@ -63,12 +69,21 @@ class vtnr_perf_monitor;
   function void output_beat(beat_t beat, longint unsigned cycle);
     if (!enabled) return;
     out_pixels++;
-    if (beat.user) sof_cycles.push_back(cycle);
+    if (beat.user) begin
+      sof_cycles.push_back(cycle);
+      sof_reads.push_back(read_beats);
+    end
     if (beat.last && line_end_cycles.size() > 0) begin
       longint unsigned latency = cycle - line_end_cycles.pop_front();
       latency_lines++;
+      if (latency > latency_limit()) latency_over++;
       if (latency > latency_max) latency_max = latency;
     end
+  endfunction
+
+  // R beats taken on the memory port
+  function void read_beat();
+    if (enabled) read_beats++;
   endfunction
 
   // ===========================================================================
@@ -99,6 +114,7 @@ class vtnr_perf_monitor;
           "RESULT throughput %s %.3f cycles/pixel worst, %.3f mean, over %0d periods, limit %.2f %s",
           label, period_max, period_sum / periods, periods, period_limit, verdict);
       if (!ok) failures++;
+      report_reads(label);
     end
 
     if (latency_lines == 0) begin
@@ -106,12 +122,23 @@ class vtnr_perf_monitor;
       failures++;
     end else begin
       bit ok = !judge || latency_max <= latency_limit();
-      $display("RESULT latency %s %0d cycles worst over %0d lines, limit %0d %s", label,
-               latency_max, latency_lines, latency_limit(), vtnr_tb_log::verdict(judge, ok));
+      $display("RESULT latency %s %0d cycles worst over %0d lines, %0d lines over, limit %0d %s",
+               label, latency_max, latency_lines, latency_over, latency_limit(),
+               vtnr_tb_log::verdict(judge, ok));
       if (!ok) failures++;
     end
 
     report_inflight(label, failures);
+  endfunction
+
+  // mean read beats per cycle over the measured periods
+  function void report_reads(string label);
+    int unsigned     first = skip_frames;
+    int unsigned     last = sof_cycles.size() - 1;
+    longint unsigned cycles = sof_cycles[last] - sof_cycles[first];
+    longint unsigned beats = sof_reads[last] - sof_reads[first];
+    $display("RESULT read_beats %s %.3f beats/cycle over %0d periods REPORTED", label,
+             real'(beats) / real'(cycles), last - first);
   endfunction
 
   // The limit of section 10 counts pixels written to the line buffer, which

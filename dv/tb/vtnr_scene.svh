@@ -44,7 +44,7 @@ class vtnr_scene;
     return int'((longint'(value) * (longint'(mask()) + 1)) / range) & mask();
   endfunction
 
-  function pix_array_t next_frame();
+  virtual function pix_array_t next_frame();
     pix_array_t  pix = new[width * height];
     int unsigned noise_span = (mask() >> 3) + 1;
     int          shift = int'(frame_index % 3) - 1;

@@ -16,6 +16,10 @@ class vtnr_scoreboard;
   bit               [6:0] events_optional      = '0;
   vtnr_model_frame        last_compared;
 
+  // compared model frames kept for analysis
+  bit                     keep                 = 1'b0;
+  vtnr_model_frame        kept           [ $];
+
   // optional second reference for scenes where every candidate equals the
   // current pixel, so the output must equal the masked input
   bit                     check_identity       = 1'b0;
@@ -124,6 +128,7 @@ class vtnr_scoreboard;
     events_seen |= frame.events;
     events_optional |= frame.events_optional;
     last_compared = frame;
+    if (keep) kept.push_back(frame);
     if (wrong > 0) begin
       frames_failed++;
       vtnr_tb_log::error($sformatf(

@@ -69,6 +69,7 @@ package vtnr_tb_pkg;
   `include "vtnr_tb_log.svh"
   `include "vtnr_tb_cfg.svh"
   `include "vtnr_scene.svh"
+  `include "vtnr_motion_scene.svh"
   `include "vtnr_apb_driver.svh"
   `include "vtnr_stream_source.svh"
   `include "vtnr_perf_monitor.svh"
