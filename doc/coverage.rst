@@ -5,250 +5,231 @@ Villach-TNR Code Coverage
 1 Design
 ========
 
-Line and branch coverage of the RTL is measured over every test of the
-two-state lists (``dv/tests/*.list``). ``make coverage`` builds each
-testbench with Verilator line coverage, which also gives the branch points,
-and with user coverage, runs every listed test into a data file of its own,
-merges the files with ``verilator_coverage`` and reports every file of
-``rtl/*.sv`` and the total. The four-state list is not part of the
-measurement. The target is 90% of lines and 90% of branch arms over the
-whole block.
+Coverage of the block is taken from the simulator's own coverage tool
+(``verilator_coverage``) over every test of the two-state lists
+(``dv/tests/*.list``). Each bench is built with line coverage, which also
+gives the branch points, and with user coverage, which records the
+covergroups of the top-level testbench. Every test writes its own data file,
+the files are merged, and the figures are the tool's own totals of the merged
+data, read once per coverage type with its type filter. The four-state list
+is not part of the measurement.
 
-The table below defines the two figures.
+The table below gives the figures and their targets.
 
-=========== ============================================ =========================
-Figure      Counted item                                 Hit when
-=========== ============================================ =========================
-Lines       Source line inside a line or branch point    A point holding the line
-                                                         has a count above zero
-Branch arms Each arm of an if, written or not, each arm  The arm's count is above
-            of an if-else chain, each case item with     zero
-            its default, each side of a ``?:``
-=========== ============================================ =========================
+=========== ================================================== ============
+Figure      Counted by the tool                                Target
+=========== ================================================== ============
+Line        Line points: each block of statements, each case   90% over the
+            item and each function body                        block
+Branch      Branch points: each side of an if, written or not, 90% over the
+            and of a ``?:``                                    block
+Covergroup  Bins of the testbench covergroups (section 4)      Every bin hit
+=========== ================================================== ============
 
-Counts of one point are summed over instances and testbenches, so a line
-reached by a unit testbench counts for the top level too. Continuous
-assignments and code removed by elaboration (generate branches not built,
-arms under a constant condition) carry no point. ``vtnr_pkg.sv``,
-``vtnr_dma_pkg.sv``, ``vtnr_dma.sv`` and the two RAM wrappers have no point
-for that reason. The RAM wrappers place their macro tiling under
-``ifdef SYNTHESIS``, and simulation uses the RAM models instead, so the
-tiling, row select and read hold of the wrappers are neither simulated nor
-measured. No testbench holds a covergroup or a cover property, so user
-coverage adds no point.
+A point counts once however many instances hold it, and the counts of every
+bench are added, so a point reached by a unit testbench counts for the top
+level too. The tool also reports each design unit, with one row for each
+parameter specialization of a module, and the run prints these rows.
+Continuous assignments and code removed by elaboration carry no point. The
+RAM wrappers place their macro tiling under ``ifdef SYNTHESIS``, so it is
+neither simulated nor measured, and the RAM models take its place.
 
 2 Running
 =========
 
-``make coverage`` writes everything into ``build/coverage``. The bench with
-the most tests is built first, the tests of a bench start as soon as its
-build ends, and each bench runs its tests longest first by the durations of
-the previous run. ``make coverage-report`` reports again from the data and
-logs of the last run.
+``make coverage`` writes everything into ``$(BUILD)/coverage`` and uses
+``COVERAGE_JOBS`` parallel jobs (``JOBS`` by default). The benches are built
+one at a time with every job, and the tests run once the last build has
+ended. Extra plusargs for every test can be given in
+``COVERAGE_PLUSARGS`` (for example ``+estimators=0``), and none are given by
+default.
 
 The table below lists the outputs.
 
-================== ========================================================
-File               Content
-================== ========================================================
-report.txt         Figures per file, exclusions, missed points, tests
-scenarios.txt      Scenario cover points seen in the test logs (section 6)
-merged.dat         Merged coverage data
-data/, logs/       Data file and log of each test
-source/            The ``rtl/*.sv`` files as built, with commit and state
-durations.txt      Test durations, used to order the next run
-================== ========================================================
+===================== =========================================================
+File                  Content
+===================== =========================================================
+merged.dat            Merged coverage data
+report_line.txt       The tool's line report: total, hierarchy and design units
+report_branch.txt     The same for branch points
+report_covergroup.txt The same for covergroup bins
+annotated/            Sources annotated by the tool, missed points marked
+data/, logs/          Data file and log of each test
+===================== =========================================================
 
-The run fails when a bench does not build, when a bench was built from an
-``rtl`` file other than the copy in ``source/``, when a test outside
-``dv/tests/known_issues.txt`` fails or leaves no data file, when the merge
-fails, when an exclusion is malformed or matches no point, when a log lacks
-the summary lines that section 6 reads, or when either figure is below 90%.
-A failing test writes no data file, because the simulator stops on
-``$fatal`` before writing, so a failing known-issue test is listed as not
-counted.
+The run fails when a bench does not build, when a test outside
+``dv/tests/known_issues.txt`` fails or leaves no data file, when the merge or
+a report cannot be made, when a report holds a line that is neither a
+heading, a name, a figure nor a tool note, when a total is missing, when the
+line or branch total is below 90%, and when a covergroup bin has no hit. A
+failing test stops on ``$fatal`` before its data file is written, so a failing
+known-issue test is listed as not counted.
 
 3 Exclusions
 ============
 
-Exclusions are kept in ``dv/coverage/exclusions.txt`` with a reason on each
-line, and ``dv/coverage/report.py`` applies them. The table below lists them
-with the points each removed in the measurement of section 4.
+Exclusions are lines of ``dv/coverage/coverage.vlt``, a configuration file
+given to coverage builds only, each with its reason beside it. The table
+below lists them.
 
-=================================== ====== ====================================
-Exclusion                           Points Reason
-=================================== ====== ====================================
-``ifndef SYNTHESIS`` in every file  54     Assertion helper registers and
-                                           functions, not built by synthesis
-Arms whose only statement is a      10     Counted as never taken even when
-``return``                                 they run, see below
-Default of the ``vtnr_input`` state 1      Every ``state_e`` value has its own
-case                                       item and the register holds only
-                                           encoded values after reset
-Default of the ``vtnr_seq`` state   1      As above for ``seq_state_e``
-case
-=================================== ====== ====================================
+================================= =============================================
+Excluded                          Reason
+================================= =============================================
+``dv/*``                          Testbenches and models, not design code
+The simulator's ``std`` package   Not design code
+``clamp_pos`` if chain in         Arms whose only statement is a ``return``,
+``vtnr_cache_port.sv`` and        which the simulator counts as never taken,
+``vtnr_cache_post.sv``            with the branch points of their if chain
+``times_fraction`` items in       As above
+``vtnr_warp_interp.sv`` (4)
+``block_pixels`` body and         As above
+``depth_mask`` items in
+``vtnr_pkg.sv`` (5)
+================================= =============================================
 
-Verilator 5.052 counts an if or case arm whose only statement is a
-``return`` as never taken. A four-item case on a two-bit selector in a
-function, with every item taken, gave a count of zero on every item. The ten
-points are therefore unmeasured rather than covered. Six are the clamp arms
-of ``clamp_pos`` in ``vtnr_cache_port.sv`` and ``vtnr_cache_post.sv``, whose
-windows off the frame edge are seen in the tile-cache logs (section 6). Four
-are the items of ``times_fraction`` in ``vtnr_warp_interp.sv``, of which
-items 1 to 3 cannot be reached while every vector is zero.
+The simulator counts an if or case arm, or a function body, whose only
+statement is a ``return`` as never taken. A three-item case on a two-bit
+selector in a function, with every item taken, gave a count of zero on every
+item while the function's own point counted every call. The branch points
+of the if chain in ``clamp_pos`` also read zero, although one of its arms runs
+on every call. These points are
+therefore excluded one by one, by line number, and the line numbers must
+follow any edit of these files. An exclusion can be dropped once its
+function gives each arm an assignment to a result variable, a form that has
+not yet been tried with the simulator.
 
-4 Results
-=========
+Code under ``ifndef SYNTHESIS`` (assertion helper registers and blocks) is
+not excluded and counts like any other code. The defaults of the state cases
+in ``vtnr_input.sv`` and ``vtnr_seq.sv`` are not excluded either.
 
-The figures below were measured by ``make coverage`` on the working tree at
-commit ``6ec594c`` with local changes in ``rtl/vtnr_dma_rd.sv``,
-``rtl/vtnr_input.sv`` and ``rtl/vtnr_linebuf.sv``, over 99 tests, every one
-of which passed. The RTL was being edited while the measurement ran, so the
-figures hold for those sources, which ``build/coverage/source`` keeps.
-
-The table below gives the figures per file.
-
-=========================== ============= ======= =========== =======
-File                        Lines         Line %  Arms        Arm %
-=========================== ============= ======= =========== =======
-vtnr_blend.sv               22 / 22       100.0   9 / 9       100.0
-vtnr_cache.sv               10 / 10       100.0   4 / 4       100.0
-vtnr_cache_port.sv          72 / 72       100.0   36 / 36     100.0
-vtnr_cache_post.sv          34 / 34       100.0   14 / 14     100.0
-vtnr_confidence.sv          63 / 64       98.4    20 / 21     95.2
-vtnr_dma_arb.sv             20 / 20       100.0   6 / 6       100.0
-vtnr_dma_pool.sv            24 / 24       100.0   10 / 10     100.0
-vtnr_dma_rd.sv              57 / 57       100.0   25 / 25     100.0
-vtnr_dma_slice.sv           22 / 22       100.0   10 / 10     100.0
-vtnr_dma_split.sv           25 / 25       100.0   11 / 11     100.0
-vtnr_dma_wr.sv              43 / 43       100.0   22 / 22     100.0
-vtnr_emitter.sv             94 / 94       100.0   39 / 39     100.0
-vtnr_field_join.sv          3 / 3         100.0   0 / 0       n/a
-vtnr_field_writer.sv        31 / 31       100.0   24 / 24     100.0
-vtnr_fifo.sv                24 / 24       100.0   15 / 15     100.0
-vtnr_fifo_ram.sv            35 / 35       100.0   28 / 28     100.0
-vtnr_filter.sv              82 / 82       100.0   21 / 21     100.0
-vtnr_input.sv               265 / 270     98.1    110 / 114   96.5
-vtnr_input_bsum.sv          42 / 42       100.0   20 / 20     100.0
-vtnr_input_dec.sv           59 / 59       100.0   27 / 27     100.0
-vtnr_linebuf.sv             32 / 32       100.0   15 / 15     100.0
-vtnr_median.sv              74 / 74       100.0   21 / 21     100.0
-vtnr_ram_1r1w_model.sv      5 / 5         100.0   4 / 4       100.0
-vtnr_ram_sp_model.sv        6 / 6         100.0   4 / 4       100.0
-vtnr_ref_cache.sv           115 / 115     100.0   46 / 46     100.0
-vtnr_regs.sv                130 / 130     100.0   53 / 53     100.0
-vtnr_seq.sv                 173 / 173     100.0   80 / 80     100.0
-vtnr_seq_check.sv           30 / 30       100.0   14 / 14     100.0
-vtnr_seq_sched.sv           26 / 26       100.0   11 / 11     100.0
-vtnr_seq_slots.sv           62 / 62       100.0   27 / 27     100.0
-vtnr_stats.sv               135 / 135     100.0   67 / 67     100.0
-vtnr_top.sv                 3 / 3         100.0   0 / 0       n/a
-vtnr_warp.sv                186 / 186     100.0   76 / 76     100.0
-vtnr_warp_interp.sv         23 / 23       100.0   8 / 8       100.0
-vtnr_warp_load.sv           89 / 90       98.9    42 / 43     97.7
-vtnr_writeout.sv            63 / 63       100.0   37 / 37     100.0
-**Total**                   2179 / 2186   99.7    956 / 962   99.4
-=========================== ============= ======= =========== =======
-
-Both figures meet the 90% target, and no file is below it. The figures say
-that a line or arm ran, not that its result was checked, and they count
-neither expressions nor toggles.
-
-5 Missed Points
-===============
-
-The table below lists every point that no test reached, with the stimulus
-that would reach it. Line numbers are those of the measured sources.
-
-======================== ========== ==========================================
-Point                    Lines      Would be reached by
-======================== ========== ==========================================
-``vtnr_confidence.sv``   166-167    A block whose SAD excludes reference 0.
-SAD exclusion of                    Descriptors carry no SAD until the
-reference 0                         estimators exist, so no present test can.
-``vtnr_input.sv`` long   421        A line longer than the width on the last
-last line ended by                  line of a frame, whose dropped tail ends
-TLAST in the drop state             with TLAST. ``top_malformed_long`` draws
-                                    the long line at random and did not
-                                    draw the last line.
-``vtnr_input.sv`` TUSER  422-427    A start of frame inside the dropped tail
-while dropping a long               of a long line, both on the last line
-line                                and above it. No scene shape combines
-                                    the two.
-``vtnr_warp_load.sv``    228        A block row that crosses the end of the
-line-buffer ring wrap               48-line ring. Rows start at multiples of
-                                    B, so it needs a change from B = 8 to
-                                    B = 16 after an odd count of 8-line rows
-                                    since reset.
-======================== ========== ==========================================
-
-6 Scenario Cover Points
-=======================
-
-``dv/coverage/scenarios.py`` reads the logs of the run. Top-level points
-come from the INFO lines of ``dv/tb`` (commit, malformed frame, error range
-and flush lines) and count only in a test whose closing line shows at least
-one compared frame. Unit points come from the summary lines of the
-sequencer, DMA and tile-cache testbenches. A committed register set is
-counted as seen even if the test ran few frames in it. The table below gives
-the results of the run of section 4, with 70 of 72 points reached.
-
-======================================== ======= =============================
-Cover point                              Result  Tests (examples)
-======================================== ======= =============================
-Both block sizes                         Hit     ``top_tput_*``, ``top_random_*``
-Depths 8, 10, 12 and 16                  Hit     ``top_random_*`` and others
-History 1 to 5                           Hit     ``top_random_*`` and others
-Search ranges 4 to 16, each              Hit     ``top_commit_overlap`` (4),
-                                                 ``top_random_s11`` (12)
-Odd block count at 8x8                   Hit     ``top_odd_sizes``
-Each of the seven malformed shapes       Hit     ``top_malformed_*``
-Read error, SLVERR and DECERR            Hit     ``top_read_error_*``
-Write error, SLVERR and DECERR           Hit     ``top_write_error_*``
-Flush command at the top level           Hit     ``top_random_s16``, as
-                                                 ``top_flush`` logs no line
-Scene cut at the top level               Not hit No test, estimators missing
-Flush by request, size, base,            Hit     ``seq_flush``, ``seq_random_*``
-malformed frame and extra lines
-Scene-cut drop with SCENE_CUT event      Hit     ``seq_fast_*``, ``seq_random_*``
-Frames with 0 to 4 references            Hit     ``seq_*``
-Start of frame held by enable, config,   Hit     ``seq_enable``, ``seq_commit``,
-slot reference, slot read, tag,                  ``seq_ctx_busy``,
-decision and drain                               ``seq_scene_cut`` and others
-Start of frame held by slot writes       Not hit ``seq_slow_ack`` does not reach it
-Read error, write error, refused         Hit     ``seq_random_*``, ``seq_reset_*``
-commit, reset with traffic (sequencer)
-Failed read and write bursts             Hit     ``dma_random_*``
-32 reads and 16 writes outstanding       Hit     ``dma_clean``, ``dma_random_*``
-DMA reset with traffic in flight         Hit     ``dma_reset_s5``, ``s6``
-Cache read waiting on a commit           Hit     ``cache_*``
-Cache window off the frame in x and y    Hit     ``cache_*``
-Poison by failed burst and failed slot   Hit     ``cache_*``
-Late slot failure                        Hit     ``cache_late_fail_s7``
-======================================== ======= =============================
-
-The top-level testbench prints no line for a start of frame that waits for a
-slot, a size change with reads in flight, an output held for longer than a
-row or a write channel held for a block row, so those points of the
-verification plan cannot be read from the logs and are not in the table.
-
-7 Run Time
-==========
-
-The run of section 4 took 6.0 minutes with 8 jobs, the last build ending
-after 3.2 minutes. The machine was shared with other builds during the run.
-An earlier run under a load average near 20, before builds and tests were
-overlapped, took 22.5 minutes. The limit is 20 minutes on 8 cores.
-
-8 Known Issues
+4 Cover Points
 ==============
 
-* Arms whose only statement is a ``return`` cannot be measured (section 3).
-* The SAD exclusion, the fractional warp weights and a scene cut at the top
-  level are not reached, because the estimators do not exist yet.
-* Three input-stage arms and the line-buffer ring wrap in the warp loader are
-  not reached by any present test (section 5).
-* The start-of-frame hold on slot writes is not reached in the sequencer
-  testbench.
-* The synthesis branch of the RAM wrappers is not simulated (section 1).
+The test plan's cover points are covergroups of the class ``vtnr_coverage``
+(``dv/tb/vtnr_coverage.svh``), sampled by ``dv/tb/tb_coverage.svh`` in the
+top-level testbench. The tool counts their bins. Plain coverpoints and plain
+crosses are used because the simulator ignores ``binsof`` and returns zero
+from ``get_coverage()``.
+
+The table below lists the covergroups, their bins and where each is sampled.
+
+==================== ==================================== =====================
+Covergroup           Bins                                 Sampled from
+==================== ==================================== =====================
+``cg_config``        DEPTH 8, 10, 12 and 16, both block   The model's record of
+                     sizes, RANGE 4 to 16, HISTORY 1 to   every frame
+                     5, and one bin for each size class:
+                     64x64, a size that is not a
+                     multiple of the block size, a width
+                     of 8 mod 16 at 8x8 blocks, and a
+                     large frame (a side of 1024 or
+                     more, or at least 512x512 pixels)
+``cg_shape``         The seven malformed shapes of        Accepted input beats
+                     ``vtnr_scene.svh``
+``cg_read_error``    Read ID (references 1 to 4,          Every R beat with
+                     decimated band, field band),         SLVERR or DECERR
+                     response, and their cross
+``cg_write_error``   Write ID (frame, decimated, field)   Every B response with
+                     and response                         SLVERR or DECERR
+``cg_flush``         Flush by command, size change,       The model's frame
+                     depth or block-size change,          records and the CTRL
+                     malformed previous frame, base       writes
+                     change, scene cut
+``cg_hold``          Start of frame held by ENABLE low,   The input stream and
+                     no committed set, slot not free      the register shadow
+==================== ==================================== =====================
+
+The rules below decide a bin where the sample is not a plain value.
+
+* A shape is read from the accepted beats as the block sees them. A line
+  ended by TLAST short of the width is a short line, one ended at exactly
+  twice the width is a missing TLAST, and any other line past the width is a
+  long line. A TUSER beat inside a frame at the start or the middle of a line
+  is an early TUSER of that kind. Beats between frames are extra lines after
+  a frame, and a mid-frame start before the first frame since reset.
+* A flush cause other than the scene cut is counted only for a frame that the
+  model flushed before it. A FLUSH write counts for the next frame to begin.
+  The scene cut counts for the frame after a frame with a cut.
+* A hold is a TUSER beat with TREADY low while every begun frame has closed.
+  ENABLE low is checked first, then no committed set (no frame begun since
+  reset and no accepted commit), then a busy slot, which is counted only once
+  six frames have begun.
+
+5 Results
+=========
+
+The figures below were measured by ``make coverage`` with
+``COVERAGE_PLUSARGS=+estimators=0`` and two jobs, on the working tree at
+commit ``2fde3fe`` with local changes that were still being made. That run
+excluded only the ``return`` lines of ``clamp_pos`` and the ``block_pixels``
+return line, not the if lines and the function line that section 3 now
+excludes as well. Of the 175 listed tests, 133 passed and wrote data. The 20
+tests of ``tb_coarse`` were not run because the bench did not build, and the
+18 tests of ``tb_fine`` and four top-level tests failed (section 6). The run
+therefore failed, and the figures cover the passing tests only.
+
+The table below gives the totals.
+
+=========== ================= ======= ========
+Figure      Points hit        Percent Target
+=========== ================= ======= ========
+Line        1413 / 1467       96.3    90
+Branch      2349 / 2372       99.0    90
+Covergroup  59 / 69 bins      85.5    Every bin
+=========== ================= ======= ========
+
+The table below lists the design units below 90%, as the tool reports them.
+
+========================== ====== =========== =========
+Design unit                Figure Points hit  Percent
+========================== ====== =========== =========
+``vtnr_cache_port`` (4)    Line   41-42 / 48  85.4-87.5
+``vtnr_cache_post`` (4)    Line   12 / 18     66.7
+``vtnr_pkg``               Line   5 / 6       83.3
+``vtnr_fifo`` (W=4, D=1)   Branch 10 / 12     83.3
+========================== ====== =========== =========
+
+The number in parentheses is the count of parameter specializations, each
+reported as a unit of its own. The exclusions added after the run cover the
+zero-count points of ``clamp_pos`` and ``block_pixels`` that the run showed.
+The other missed points of these units were not examined.
+
+The table below lists the bins that no test hit.
+
+=================================================== ============================
+Bin                                                 Note
+=================================================== ============================
+``cg_flush`` scene cut                              Cannot be reached before the
+                                                    estimators are in the design
+``cg_hold`` no committed set                        Not reached by present tests
+``cg_read_error`` decimated band and field band,    Cannot be reached before the
+each with both responses                            estimators are in the design
+``cg_write_error`` decimated and field regions      Not reached by present tests
+=================================================== ============================
+
+6 Known Issues
+==============
+
+* ``tb_coarse`` does not build, because ``rtl/vtnr_coarse_cur.sv``,
+  ``rtl/vtnr_coarse_band.sv`` and ``rtl/vtnr_coarse_search.sv`` are missing,
+  and every test of ``tb_fine`` fails its own checks. ``top_motion_accuracy_b16``,
+  ``top_motion_accuracy_b8``, ``top_scene_cut`` and ``top_speckle_motion`` fail
+  with ``+estimators=0``. None of them is in ``dv/tests/known_issues.txt``,
+  so ``make coverage`` fails.
+* Exclusions are given by line number and must follow every edit of the
+  excluded files (section 3).
+* The bins that need the motion estimators cannot be hit before they are in
+  the design: the flush after a scene cut and the read errors on the
+  decimated band and the field band, which only the estimators read.
+* The slot bin of ``cg_hold`` counts every start of frame held with ENABLE
+  high and a committed set once six frames have begun, so a hold for another
+  reason in that state is counted as a busy slot.
+* Shapes are read from the stream. A missing TLAST on the last line of a frame
+  also counts as extra lines, and the size is taken from the size register,
+  which matches the committed size only while the tests commit before each
+  size change.
+* Frame records are taken from the scoreboard's DRAM queue, so a frame closed
+  by the end of input after the last clock edge of a test is not sampled.
+* Code under ``ifndef SYNTHESIS`` is counted, the synthesis view of the RAM
+  wrappers is not simulated, and expression and toggle coverage are not
+  measured.

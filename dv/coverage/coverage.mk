@@ -1,19 +1,13 @@
 # =============================================================================
-# coverage.mk : line and branch coverage of the listed tests
+# coverage.mk : line, branch and covergroup coverage of the listed tests
 # =============================================================================
 
-COVERAGE_DIR  := dv/coverage
-COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_DIR      := dv/coverage
+COVERAGE_JOBS     ?= $(JOBS)
+COVERAGE_PLUSARGS ?=
 
-.PHONY: coverage coverage-report
+.PHONY: coverage
 
-# builds, runs every listed test, merges and reports into build/coverage
 coverage:
-	$(PYTHON) $(COVERAGE_DIR)/run_coverage.py --jobs $(COVERAGE_JOBS) --build-dir $(BUILD)/coverage
-
-# both reports again from the data and logs of the last run
-coverage-report:
-	$(PYTHON) $(COVERAGE_DIR)/scenarios.py $(BUILD)/coverage/logs \
-	  --output $(BUILD)/coverage/scenarios.txt
-	$(PYTHON) $(COVERAGE_DIR)/report.py $(BUILD)/coverage/merged.dat \
-	  --source $(BUILD)/coverage/source --output $(BUILD)/coverage/report.txt
+	$(PYTHON) $(COVERAGE_DIR)/run_coverage.py --jobs $(COVERAGE_JOBS) --build-dir $(BUILD)/coverage \
+	  $(addprefix --plusarg ,$(COVERAGE_PLUSARGS))

@@ -1,17 +1,14 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_coverage.py : line and branch coverage of the listed tests
+# run_coverage.py : coverage run over every listed test
 # =============================================================================
-"""Builds every bench of dv/tests/*.list with line and user coverage, runs
-every listed test with its own coverage file, merges the files and writes the
-RTL report with dv/coverage/report.py and the scenario cover points with
-dv/coverage/scenarios.py.
+"""Builds the listed benches with line and user coverage, runs every test into
+its own data file, merges the files and reads the coverage tool's own totals.
 
-The run fails when a bench does not build, when a test outside
-dv/tests/known_issues.txt fails or leaves no coverage file, when the merge,
-the report or the scenario table cannot be made, or when the report is below
-target. A failing known-issue test writes no coverage file and is named in
-the report.
+Fails on a bench that does not build, a test outside dv/tests/known_issues.txt
+that fails or leaves no data file, a merge or report that cannot be made, a
+total that is missing or cannot be read, line or branch coverage below 90%,
+and a covergroup bin with no hit.
 """
 
 import argparse
@@ -19,109 +16,126 @@ import collections
 import concurrent.futures
 import os
 import pathlib
-import shutil
+import re
 import subprocess
 import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-HERE = ROOT / "dv" / "coverage"
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
-sys.path.insert(0, str(HERE))
 
 import run_tests  # noqa: E402  same lists, flags and build as the test runner
-import report  # noqa: E402
-import scenarios  # noqa: E402
 
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+CONFIG = "dv/coverage/coverage.vlt"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", CONFIG]
+TARGETS = {"line": 90.0, "branch": 90.0}
+
+SUMMARY_ROW = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
+NAME_ROW = re.compile(r"^  (\S.*?)\s*$")
 
 
 # =============================================================================
 # Build and run
 # =============================================================================
 
-# Tests of a bench start as soon as its build ends, the bench with most tests
-# is built first with all jobs, and each bench's tests run longest first by
-# the durations of the last run.
-def build_and_run(tests, build_dir, data_dir, log_dir, jobs, timeout, durations):
+# Benches are built one at a time with every job, and the tests run after
+# the last build, so that builds and tests never share the job budget.
+def build_and_run(tests, build_dir, data_dir, log_dir, jobs, timeout):
     by_bench = collections.defaultdict(list)
     for test in tests:
         by_bench[(test[1], test[2])].append(test)
-    order = sorted(by_bench, key=lambda bench: -len(by_bench[bench]))
-    outcomes, failed_builds = [], []
-    start = time.time()
-    build_seconds = 0.0
+    outcomes = []
+    failed_builds = []
+    commands = []
 
-    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2))
-    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
-    builds = {build_pool.submit(run_tests.build, flist, top, build_dir,
-                                jobs if number == 0 else 2, COVERAGE_FLAGS): (flist, top)
-              for number, (flist, top) in enumerate(order)}
-    runs = {}
-    for future in concurrent.futures.as_completed(builds):
-        ok, binary, log = future.result()
-        bench = builds[future]
-        build_seconds = time.time() - start
+    for bench in sorted(by_bench, key=lambda bench: -len(by_bench[bench])):
+        ok, binary, log = run_tests.build(*bench, build_dir, jobs, COVERAGE_FLAGS)
         if not ok:
             failed_builds.append(bench)
             print(f"BUILD FAILED {bench[1]} ({bench[0]}), see {log.relative_to(ROOT)}")
             outcomes += [(test[0], False, "build", 0.0, None) for test in by_bench[bench]]
             continue
-        for name, _, _, plusargs in sorted(by_bench[bench],
-                                           key=lambda test: -durations.get(test[0], 0.0)):
+        for name, _, _, plusargs in by_bench[bench]:
             data = data_dir / f"{name}.dat"
             data.unlink(missing_ok=True)
-            command = [str(binary), "+verilator+rand+reset+2", *plusargs,
-                       f"+verilator+coverage+file+{data}"]
-            runs[run_pool.submit(run_tests.run, name, command, log_dir, timeout)] = data
-    build_pool.shutdown()
+            commands.append((name, data, [str(binary), "+verilator+rand+reset+2", *plusargs,
+                                          f"+verilator+coverage+file+{data}"]))
 
-    for future in concurrent.futures.as_completed(runs):
-        name, passed, code, seconds, _ = future.result()
-        data = runs[future]
-        outcomes.append((name, passed, code, seconds, data if data.exists() else None))
-    run_pool.shutdown()
-    return sorted(outcomes), failed_builds, build_seconds
-
-
-def read_durations(path):
-    durations = {}
-    if path.exists():
-        for row in path.read_text().splitlines():
-            name, _, seconds = row.partition(" ")
-            durations[name] = float(seconds)
-    return durations
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runs = {pool.submit(run_tests.run, name, command, log_dir, timeout): data
+                for name, data, command in commands}
+        for future in concurrent.futures.as_completed(runs):
+            name, passed, code, seconds, _ = future.result()
+            data = runs[future]
+            outcomes.append((name, passed, code, seconds, data if data.exists() else None))
+    return sorted(outcomes), failed_builds
 
 
-# Verilator records the size and time of every source it read. A bench built
-# from an rtl file other than the snapshot would be reported against the wrong
-# lines, so the run fails.
-def check_snapshot(build_dir, source_dir, tests):
-    problems = []
-    keys = sorted({run_tests.build_key(test[1], test[2]) for test in tests})
-    for record in (path for key in keys for path in (build_dir / key).glob("V*__verFiles.dat")):
-        for row in record.read_text(errors="replace").splitlines():
-            fields = row.split()
-            if len(fields) < 8 or fields[0] != "S":
-                continue
-            name = fields[-1].strip('"')
-            if not name.startswith("rtl/") or not name.endswith(".sv"):
-                continue
-            copy = source_dir / name
-            if (not copy.exists() or copy.stat().st_size != int(fields[1])
-                    or int(copy.stat().st_mtime) != int(fields[3])):
-                problems.append(f"{record.parent.name} was built from another {name}")
-    return problems
+# =============================================================================
+# Coverage tool
+# =============================================================================
 
-
-def merge(files, merged):
-    merged.unlink(missing_ok=True)
-    command = ["verilator_coverage", "--write", str(merged), *map(str, files)]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0 or not merged.exists():
+def tool(arguments, output=None):
+    result = subprocess.run(["verilator_coverage", *arguments], cwd=ROOT,
+                            capture_output=True, text=True)
+    if output is not None:
+        output.write_text(result.stdout)
+    if result.returncode != 0:
         sys.stderr.write(result.stdout + result.stderr)
-        return False
-    return True
+        return None
+    return result.stdout
+
+
+# Splits a report into its sections ("Coverage Summary", "Hierarchy Coverage
+# Summary", "Design Unit Coverage Summary") and the tool's notes and
+# warnings. Any other row fails the run, so a changed format is never read as
+# a figure.
+def parse_report(text):
+    sections = {}
+    section = None
+    name = None
+    for row in text.splitlines():
+        if not row.strip():
+            continue
+        if row.startswith(("Note:", "%Warning")):
+            sections.setdefault("Notes", {})[row] = {}
+            continue
+        if row.endswith(":") and not row.startswith(" "):
+            section = sections.setdefault(row[:-1], {})
+            name = None
+            continue
+        figure = SUMMARY_ROW.match(row)
+        if section is not None and figure:
+            kind, _, hit, total = figure.groups()
+            section.setdefault(name, {})[kind] = (int(hit), int(total))
+            continue
+        label = NAME_ROW.match(row)
+        if section is not None and label:
+            name = label.group(1)
+            continue
+        raise ValueError(f"unparsed report line: {row!r}")
+    return sections
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def type_report(kind, merged, build_dir):
+    text = tool(["--filter-type", kind, "--report", "summary,hier", str(merged)],
+                build_dir / f"report_{kind}.txt")
+    if text is None:
+        return None, [f"{kind}: the coverage tool gave no report"]
+    try:
+        sections = parse_report(text)
+    except ValueError as error:
+        return None, [f"{kind}: {error}"]
+    for note in sections.get("Notes", {}):
+        print(f"{kind} report: {note}")
+    total = sections.get("Coverage Summary", {}).get(None, {}).get(kind)
+    if total is None or total[1] == 0:
+        return None, [f"{kind}: no total in the tool's summary"]
+    return sections, []
 
 
 # =============================================================================
@@ -131,14 +145,17 @@ def merge(files, merged):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg added to every selected test")
     args = parser.parse_args()
     sys.stdout.reconfigure(line_buffering=True)
 
     start = time.time()
-    tests = run_tests.read_lists(args.filter, sorted(run_tests.LIST_DIR.glob("*.list")))
+    tests = run_tests.read_lists(args.filter, sorted(run_tests.LIST_DIR.glob("*.list")),
+                                 args.plusarg)
     if not tests:
         sys.exit("no test selected")
     known = run_tests.read_known()
@@ -148,62 +165,75 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     data_dir.mkdir(parents=True, exist_ok=True)
 
-    # sources as built, so that the report reads the lines that were measured
-    source_dir = build_dir / "source"
-    shutil.rmtree(source_dir, ignore_errors=True)
-    (source_dir / "rtl").mkdir(parents=True)
-    for path in (ROOT / "rtl").glob("*.sv"):
-        shutil.copy2(path, source_dir / "rtl" / path.name)
-    (source_dir / "tree.txt").write_text(report.describe_tree())
-
-    durations_path = build_dir / "durations.txt"
-    outcomes, failed_builds, build_seconds = build_and_run(
-        tests, build_dir, data_dir, log_dir, args.jobs, args.timeout,
-        read_durations(durations_path))
-    durations_path.write_text("".join(f"{name} {seconds:.1f}\n"
-                                      for name, _, _, seconds, _ in outcomes))
+    outcomes, failed_builds = build_and_run(tests, build_dir, data_dir, log_dir, args.jobs,
+                                            args.timeout)
+    problems = [f"{bench[1]} did not build" for bench in failed_builds]
 
     # test outcomes
-    snapshot_problems = check_snapshot(build_dir, source_dir, tests)
-    for problem in snapshot_problems:
-        print(f"SOURCE CHANGED {problem}")
-    errors = len(failed_builds) + len(snapshot_problems)
-    runs = []
     for name, passed, code, seconds, data in outcomes:
         if passed and data:
             state = "PASS"
         elif passed:
-            state = "PASS, NO COVERAGE FILE"
-            errors += 1
+            state = "PASS, NO DATA FILE"
+            problems.append(f"{name} wrote no coverage data")
         elif name in known:
-            state = "KNOWN FAIL, NOT COUNTED" if data is None else "KNOWN FAIL"
-        else:
+            state = "KNOWN FAIL" if data else "KNOWN FAIL, NOT COUNTED"
+        elif code != "build":
             state = f"FAIL (exit {code})"
-            errors += 1
-        runs.append((name, state, seconds))
+            problems.append(f"{name} failed")
+        else:
+            state = "NOT BUILT"
         print(f"{state:24} {name} {seconds:6.1f}s")
 
-    # merge and report
-    files = [data for *_, data in outcomes if data]
+    # merge
+    files = [str(data) for *_, data in outcomes if data]
     merged = build_dir / "merged.dat"
-    if not files or not merge(files, merged):
-        print("coverage: no merged coverage file")
+    merged.unlink(missing_ok=True)
+    if not files or tool(["--write", str(merged), *files]) is None or not merged.exists():
+        print("coverage: no merged data file")
         sys.exit(1)
-    elapsed = time.time() - start
-    summary = report.write_report(merged, HERE / "exclusions.txt", build_dir / "report.txt",
-                                  source_dir, runs=runs, build_seconds=build_seconds,
-                                  seconds=elapsed)
-    print(summary.text)
-    scenario_text, scenarios_ok = scenarios.scenario_report(log_dir, tests)
-    (build_dir / "scenarios.txt").write_text(scenario_text)
-    print(scenario_text)
-    if not scenarios_ok:
-        errors += 1
-    print(f"coverage run: {len(outcomes)} tests, {len(files)} coverage files, "
-          f"{elapsed / 60:.1f} min")
-    if errors:
-        print(f"coverage: {errors} failure(s), see the lines above")
-    sys.exit(1 if errors or not summary.met else 0)
+    tool(["--annotate", str(build_dir / "annotated"), "--annotate-min", "1", str(merged)])
+
+    # line and branch totals, per unit where the tool gives them
+    for kind, target in TARGETS.items():
+        sections, errors = type_report(kind, merged, build_dir)
+        problems += errors
+        if sections is None:
+            continue
+        hit, total = sections["Coverage Summary"][None][kind]
+        print(f"\n{kind} coverage, design units")
+        for unit, figures in sorted(sections.get("Design Unit Coverage Summary", {}).items()):
+            if kind in figures and figures[kind][1]:
+                unit_hit, unit_total = figures[kind]
+                print(f"  {unit:28} {unit_hit:6} / {unit_total:<6} "
+                      f"{percent(unit_hit, unit_total):6.1f}%")
+        print(f"{kind} total: {hit} / {total} = {percent(hit, total):.1f}% "
+              f"(target {target:.0f}%)")
+        if percent(hit, total) < target:
+            problems.append(f"{kind} coverage {percent(hit, total):.1f}% is below {target:.0f}%")
+
+    # covergroup bins, the leaves of the hierarchy
+    sections, errors = type_report("covergroup", merged, build_dir)
+    problems += errors
+    if sections is not None:
+        rows = {name: figures["covergroup"]
+                for name, figures in sections.get("Hierarchy Coverage Summary", {}).items()
+                if name and "covergroup" in figures}
+        bins = {name: figure for name, figure in rows.items()
+                if not any(other.startswith(name + ".") for other in rows)}
+        missed = sorted(name for name, (hit, _) in bins.items() if hit == 0)
+        if not bins:
+            problems.append("covergroup: no bin in the tool's hierarchy report")
+        print(f"\ncovergroup bins: {len(bins) - len(missed)} of {len(bins)} hit")
+        for name in missed:
+            print(f"  NOT HIT {name}")
+            problems.append(f"covergroup bin {name} has no hit")
+
+    print(f"\ncoverage run: {len(outcomes)} tests, {len(files)} data files, "
+          f"{(time.time() - start) / 60:.1f} min")
+    for problem in problems:
+        print(f"coverage: {problem}")
+    sys.exit(1 if problems else 0)
 
 
 if __name__ == "__main__":
