@@ -272,6 +272,29 @@ def write_results(results, path):
     path.with_suffix(".rst").write_text("\n".join(table) + "\n")
 
 
+def relocate(rows):
+    """Moves a row to the line that now holds its text, when exactly one does."""
+    moved = {}
+    for row in rows:
+        if line_is_current(row):
+            continue
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        hits = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        if len(hits) == 1:
+            moved[row["id"]] = hits[0]
+    kept = []
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("\t")
+        if not line.startswith("#") and fields[0] in moved:
+            fields[3] = str(moved[fields[0]])
+            line = "\t".join(fields)
+        kept.append(line)
+    TABLE.write_text("\n".join(kept) + "\n")
+    for key in sorted(moved):
+        print(f"relocate: {key} now at line {moved[key]}")
+
+
 def prune(results):
     """Removes rows that did not build or whose line is gone."""
     leaving = {row["id"] for row, verdict, _ in results if verdict in (NOT_BUILT, GONE)}
@@ -299,11 +322,16 @@ def main():
                         help="remove rows that do not build or whose line is gone")
     parser.add_argument("--check", action="store_true",
                         help="only check that the line of every row is still current")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move rows whose unchanged text now stands on another line")
     parser.add_argument("--table", default=str(TABLE), help="table to use instead")
     args = parser.parse_args()
     set_table(pathlib.Path(args.table))
 
     rows = read_rows()
+    if args.relocate:
+        relocate(rows)
+        rows = read_rows()
     waived = read_waived({r["id"] for r in rows})
     if args.check:
         results = [(r, GONE, "line moved or changed") for r in rows if not line_is_current(r)]
