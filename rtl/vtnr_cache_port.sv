@@ -212,10 +212,12 @@ module vtnr_cache_port
   logic       fail_poison;
   logic [1:0] bank_poison;
 
-  slot_commit_t look_commit;
+  logic            look_failed;
+  logic [BY_W-1:0] look_fail_row;
 
-  assign look_commit    = slot_commit_of(i_slot_commit, look_slot_r);
-  assign fail_poison    = look_commit.failed && (look_block_row_r >= look_commit.fail_row);
+  assign look_failed    = slot_commit_of(i_slot_commit, look_slot_r).failed;
+  assign look_fail_row  = slot_commit_of(i_slot_commit, look_slot_r).fail_row;
+  assign fail_poison    = look_failed && (look_block_row_r >= look_fail_row);
   assign bank_poison[0] = i_tile_poison[0] || fail_poison;
   assign bank_poison[1] = i_tile_poison[1] || fail_poison;
 
