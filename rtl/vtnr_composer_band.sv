@@ -86,6 +86,7 @@ module vtnr_composer_band
   pos_t                                                 high_y;
   logic         [           BY_W-1:0]                   low_row_r;
   logic         [           BY_W-1:0]                   high_row_r;
+  logic                                                 bounds_valid_r;
 
   // requests
   logic         [           BY_W-1:0]                   req_row_r;
@@ -187,6 +188,15 @@ module vtnr_composer_band
     high_row_r <= block16_r ? BY_W'(high_y >>> 4) : BY_W'(high_y >>> 3);
   end
 
+  // The bounds follow the settings taken at the start one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bounds_valid_r <= 1'b0;
+    end else begin
+      bounds_valid_r <= active_r && !i_start;
+    end
+  end
+
   // ===========================================================================
   // Requests
   // ===========================================================================
@@ -206,7 +216,7 @@ module vtnr_composer_band
   // The ring position of a new row is free once the row eight below it has
   // returned, which the outstanding limit guarantees.
   assign ring_room = (BY_W + 1)'(req_row_r) < (BY_W + 1)'(low_row_r) + (BY_W + 1)'(FIELD_BAND_ROWS);
-  assign req_issue = active_r && !i_start && !req_valid_r && (i_cur_ctx == ctx_r)
+  assign req_issue = active_r && bounds_valid_r && !i_start && !req_valid_r && (i_cur_ctx == ctx_r)
                   && (req_row_r < blocks_y_r) && (req_row_r <= high_row_r) && ring_room
                   && (32'(outstanding_r) < MAX_OUTSTANDING) && commit_ok;
   assign req_take = o_rd_req_valid && i_rd_req_ready;
