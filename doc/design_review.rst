@@ -11,7 +11,8 @@ the plan and the requirements. Each row below gives a case that broke the
 plan, its severity, the change now in the specification or the design, and
 the tests or runs that cover it. The tests are named as in ``dv/tests/*.list``
 and run in ``make test``. A row whose cover depends on a unit that is not yet
-built says so.
+built says so. The third table gives the cases found in a release reading of
+the zero-vector build and those worked through the motion chain.
 
 The table below lists the findings of the first review.
 
@@ -95,4 +96,63 @@ The table below lists the cases of the second set.
    list, so reference k no longer meant frame           in the list, so reference k always ``top_write_error_decerr``,
    t-k and composed vectors pointed at the              names frame t-k.                   ``seq_write_err``
    wrong frame.
+== =========================================== ======== ================================== ==================================
+
+The table below lists the cases found when the zero-vector build was read as
+a release candidate, and the cases worked through the motion chain before its
+RTL was written.
+
+== =========================================== ======== ================================== ==================================
+#  Failing case                                Severity Change                             Cover
+== =========================================== ======== ================================== ==================================
+18 The DMA held WVALID low until its AW        critical Write data leaves in grant order,  ``dma_clean_wmode1`` to ``3``,
+   handshake, so a memory that waits for                which is the AW order, without     ``dma_wmode1_s8`` to
+   WVALID before AWREADY, as AXI4 allows,               waiting for AWREADY. The DRAM      ``dma_wmode3_s10``,
+   hung the block for good.                             model has three write modes.       ``dma_reset_wmode3_s11``,
+                                                                                           ``top_wmode0_s71`` to
+                                                                                           ``top_wmode3_s74``
+19 A read error answered after its frame's     major    Frame, reference index and slot    ``dma_late_error``,
+   context was released recorded stale frame            travel with every read burst, and  ``seq_read_err_late``,
+   data in READ_ERR.                                    READ_ERR is written from them.     ``top_read_error_late_s75``,
+                                                                                           ``top_read_error_late_s76``
+20 Reads indexed by a slot or requester could  major    Every such read goes through a     ``make elab``, which now fails on
+   pass the end of arrays of three or six               table padded to a power of two.    this warning
+   entries, so a netlist could differ from
+   the RTL.
+21 A TUSER beat in mid-frame entered the input major    The specification states when such ``input_inflight_b16``,
+   slice before the start-of-frame steps, and           a beat is accepted and the limit   ``input_inflight_b8``,
+   the slice could pass the in-flight limit by          as L + 2, and a TUSER beat in a    ``input_enable_early_tuser_s73``,
+   two beats, unlike the specification.                 dropped tail is dropped.           ``s74``, ``input_tuser_in_tail_s75``,
+                                                                                           ``s76``
+22 Coverage figures came from a script of the  major    Figures are read from the          ``make coverage``
+   project's own, and cover points from log             simulator's coverage tool, cover
+   lines.                                               points are covergroups.
+23 The top level and the DMA carried no        major    Output handshake, TUSER and TLAST  Assertions in ``vtnr_top`` and
+   assertions.                                          placement, outstanding limits and  ``vtnr_dma``, on in every test
+                                                        channel stability at the top, and
+                                                        engine crossings in the DMA.
+24 Two mutant waivers rested on reasons that   minor    Both are run again with the        ``make mutants``
+   end with the estimators.                             estimators in place.
+25 A coarse vector one decimated pixel off     major    Accuracy measured on 1,000 or more ``model_accuracy``,
+   leaves the true vector outside the fine              textured blocks per block size.    ``top_motion_accuracy_b16``,
+   search, so accuracy rested on 48 blocks.             Two search changes were evaluated  ``top_motion_accuracy_b8``
+                                                        in the model and the remaining
+                                                        misses are within one pixel. The
+                                                        8x8 figure is a known issue.
+26 Tiles of blocks in flight with different    major    Throughput runs with two regions   ``top_tput_opposite_b16``,
+   vectors could evict each other in the                moving apart and with a rotation.  ``top_tput_opposite_b8``,
+   tile cache.                                                                             ``top_tput_rotation_b16``,
+                                                                                           ``top_tput_rotation_b8``
+27 A search window that depended on the        critical Search windows are fixed           ``fine_poison``,
+   evaluated candidates made the failure rule           rectangles per block, and the      ``top_motion_read_error_b16``,
+   depend on data that may itself be failed,            decimated and field bands fail     ``top_motion_read_error_b8``,
+   and a band burst failing in part left its            whole lines and rows               ``model_scenarios``
+   line half valid.                                     (specification 9.2).
+28 Reference 1 failed for a block left v1,     major    Failure is known before            ``model_scenarios``,
+   computed from undefined data, in the                 composition, which then uses the   ``composer_field_err``,
+   composition of references 2 to 4.                    left block's final vectors.        ``top_motion_read_error_b8``
+29 At 8x8 the coarse support reaches into the  major    The current decimated ring holds   ``coarse_random_s1`` to ``s4``,
+   block row above, which the line buffer may           16 groups placed by line sequence, ``top_thin_tall``,
+   already have released.                               so the row above stays until the   ``top_odd_sizes``
+                                                        coarse estimator releases it.
 == =========================================== ======== ================================== ==================================

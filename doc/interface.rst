@@ -125,9 +125,12 @@ The read IDs are 0 to 3 for the tile caches of references 1 to 4, 4 for the
 decimated band and 5 for the field band. The write IDs are 0 for frame strips,
 1 for decimated lines and 2 for field entries. The block has at most 32 read
 bursts and 16 write bursts outstanding. No burst crosses a 4 KB boundary.
-Write data of a burst follows its address in order, and no write data is sent
-before its address has been sent. Valid signals follow the AXI4 rules: once
-high they stay high with a stable payload until the matching ready.
+Write data is sent in the order of the write addresses, with the beats of one
+burst together and the last one marked by WLAST. WVALID never waits for
+AWREADY, so the data of a burst can be sent before, with or after its address,
+and a memory may hold AWREADY low until it has seen WVALID. Valid signals
+follow the AXI4 rules: once high they stay high with a stable payload until
+the matching ready.
 
 The memory may return read data of different IDs in any order and may
 interleave beats of different IDs. Beats of one ID return in address order.
@@ -307,6 +310,17 @@ neither COMMIT nor ACTIVE is set, TREADY stays low between frames. Clearing
 ENABLE stops the block at the next start of frame, and frames already started
 are completed.
 
+A beat with TUSER that arrives while a frame is being received, before its
+last pixel (the third case of section 9.1), is accepted when it arrives,
+whatever the state of ENABLE and COMMIT. Input TREADY is driven by a
+flip-flop, and such a beat cannot be told from a pixel before it is taken. The
+block holds the beat with TREADY low, fills the rest of the current frame, and
+then takes steps 1 to 6 for the held beat as for a start of frame presented
+between frames. The held beat therefore waits for ENABLE, a committed set and
+its slot, and its frame takes the set committed when these steps are taken. A
+beat with TUSER that arrives past the width of a complete line is a dropped
+pixel (section 9.1) and starts no frame.
+
 5.2 Commit check
 ----------------
 
@@ -476,7 +490,13 @@ clamped samples.
 
 The SAD of a block against a reference at vector v is the sum over the B x B
 block pixels of ``|p(x, y) - r(x + vx/4, y + vy/4)|``, with p edge-replicated
-as in section 8.1 and r the clamped, interpolated reference.
+as in section 8.1 and r the clamped, interpolated reference. For a block
+pixel outside the frame, p is the nearest frame pixel while the reference
+position keeps the pixel's own coordinates, and each of its samples is
+clamped.
+
+The decimated band of frame t-1 is read only for frames with at least one
+reference, and its field band only for frames with at least two.
 
 Candidate order. Within each search step, the best candidate has the lowest
 cost. Among equal costs the one with the smaller ``|vx| + |vy|`` wins, and
@@ -513,9 +533,6 @@ not used for composition. The predictor for reference k is then the final
 vector to reference index k-1 of the block to the left in the same row, or
 zero for the first block of a row, and refinement proceeds as above. The
 field entry of such a block has valid flag 0 clear.
-
-Until the estimators are built, every vector is zero and no SAD is computed
-(section 11).
 
 8.3 Block statistics
 --------------------
@@ -623,8 +640,10 @@ is the second case of the table only if the line is already complete.
 9.2 Memory errors
 -----------------
 
-A read burst that fails sets READ_ERR and records its frame, reference index,
-slot and response in READ_ERR. Its data is consumed as usual and marked
+A read burst that fails sets READ_ERR and records in it the frame and the
+reference index the burst was read for, the slot read and the response. The
+record is carried with the burst, so it holds even when the error arrives
+after the frame has left the block. Its data is consumed as usual and marked
 failed. For a reference k of frame t, the first block of frame t, in block
 order, whose warp source or search window contains a sample of a failed burst
 excludes reference k, and so does every later block of the frame. Which burst
@@ -694,10 +713,15 @@ Tile-cache refill and read of a tile   The read returns the refilled data
 ===============================
 
 Input TREADY is low while the block is in reset, before an accepted commit,
-while a start of frame waits (section 5.1), while the line buffer holds no
-free line, and while the pixels written to the line buffer but not yet sent
-exceed ``(15/8) x B x W + 2048``. Output TREADY low stops the output without
-loss, and the block holds input TREADY low as its buffers fill.
+while a start of frame waits or a TUSER beat is held (section 5.1), and while
+the input cannot write pixels to the line buffer. A pixel, accepted or filled,
+is written only while the line buffer holds a free line for it and while fewer
+than ``L = (15/8) x B x W + 2048`` pixels written and not yet sent are held,
+with B and W of the frame being received. The input holds up to two more
+accepted beats in a register slice, and TREADY falls once the slice is full.
+For well-formed frames, at most L + 2 accepted pixels are therefore not yet
+sent. Output TREADY low stops the output without loss, and the block holds
+input TREADY low as its buffers fill.
 
 The table below gives the targets and how they are measured.
 
@@ -731,17 +755,3 @@ hold the frame period at no less than 1/0.7 = 1.43 cycles per pixel, so the
 throughput figure is judged with the stalls on the memory port. The same
 frames are also run with 70% random video stalls, where no pixel may be lost
 or duplicated, and their period is reported.
-
-11 Present Build
-================
-
-The coarse and fine estimators and the motion-field composer are not yet
-present. Every vector is zero and no SAD is computed, so the SAD test of
-section 8.4 never excludes a reference and no frame is declared a scene cut.
-The field entries hold zero vectors with their valid flags.
-
-The statistics unit is present and follows section 8.7. Because no SAD is
-computed, no block falls in the histogram, and the bins, the mean and word 70
-read zero. Without a scene cut no available reference goes unkept, so the
-exclusion counts also read zero. Word 69 holds the frame number with the
-scene-cut bit clear, and STATS_READY is set once per frame.

@@ -38,6 +38,19 @@ Field join         vtnr_field_join           Field items waiting for their
                                              block records
 Field writer       vtnr_field_writer         Field entry write-back
 Tile cache         vtnr_cache                Four per-reference tile caches
+Coarse estimator   vtnr_coarse,              Current decimated ring, decimated
+                   vtnr_coarse_cur,          band of frame t-1, search pipe
+                   vtnr_coarse_band,
+                   vtnr_coarse_search
+Fine estimator     vtnr_fine,                Current block and window buffers,
+                   vtnr_fine_load,           candidate masks, one
+                   vtnr_fine_search,         absolute-difference array
+                   vtnr_sad_array
+Composer           vtnr_composer,            Field band of frame t-1, block
+                   vtnr_composer_band,       FIFO, window buffers, one
+                   vtnr_composer_front,      absolute-difference array
+                   vtnr_composer_load,
+                   vtnr_composer_refine
 Confidence         vtnr_confidence           Exclusion and scene-cut counters
 Warp               vtnr_warp                 Source windows, bilinear units
 Filter             vtnr_filter, vtnr_median, Two median lanes, two blend lanes,
@@ -46,10 +59,10 @@ Emitter            vtnr_emitter              Raster read-out, AXI4-Stream out
 Statistics         vtnr_stats                Fill and read banks, mean divider
 ================== ========================= ==================================
 
-The coarse and fine estimators and the composer are not yet present. The
-scheduler's descriptors go straight to the confidence unit with zero vectors,
-and the estimator ports of the cache, the line buffer and the DMA are tied off
-in ``vtnr_top``.
+Descriptors pass from the scheduler through the coarse estimator, the fine
+estimator and the composer to the confidence unit. Each estimator ORs the
+references whose search reads failed into ``desc_t.failed``, sticky within
+the frame, so the confidence unit and the warp see the same availability.
 
 3 Shared State
 ==============
@@ -139,29 +152,44 @@ accepted or filled, with ``o_frame_malformed`` set when the frame broke a rule
 of the specification's section 9.1. It pulses ``o_extra_lines`` once when
 beats arrive after a complete frame and before the next start of frame.
 
+The input stage also presents every beat of every decimated line on
+``o_cur_dec`` (``dec_beat_t``) with ``o_cur_dec_valid``, once and in order,
+one cycle after the beat enters the DRAM write FIFO. The output has no ready
+and does not depend on the DMA write channel. ``group`` is bits 5:2 of the line
+sequence number of the decimated line's first line, and ``row_t.dec_group`` is
+the same bits of a block row's first line. A block row starts at a multiple of
+B, so the decimated lines of a frame take consecutive groups, and the first
+group of a frame is even. Assertions in ``vtnr_input_dec`` check the beat and
+group order.
+
 The video input passes through a two-beat register slice (vtnr_input_slice) in
-the input stage.
-``o_s_axis_tready`` is driven by a flip-flop and is gated only by the reset
-and, between frames, by ENABLE and the commit state. TREADY is held low behind
-a beat with TUSER or TLAST until the stage has consumed it, so the stage always
-knows whether a frame has ended before another beat enters. This costs one
-cycle of TREADY low after every TLAST beat.
+the input stage. ``o_s_axis_tready`` is driven by a flip-flop and is gated only
+by the reset and, between frames, by ENABLE and the commit state. TREADY is
+held low behind a beat with TUSER or TLAST until the stage has consumed it, so
+the stage always knows whether a frame has ended before another beat enters.
+This costs one cycle of TREADY low after every TLAST beat.
 
 Between frames a beat is taken only after it has been presented for one cycle
 without TUSER. A beat that is not taken must be presented again unchanged, so
 its TUSER is known from a register. A start of frame therefore stays at the
 port until its grant, and beats between frames are discarded at most every
-other cycle. Within a frame the slice takes beats at full rate before their
-TUSER is seen. A full line ring or the in-flight limit reaches TREADY only once
-the slice is full, which is up to two beats later.
+other cycle.
 
-This leaves one known difference from section 5.1 of the specification. A
-beat with TUSER that arrives before the end of a frame (a malformed frame) is
-taken into the slice at full rate, so it is accepted at the port before the
-start-of-frame steps rather than after them. Its frame still waits for ENABLE
-and takes the set committed at its grant. A TREADY driven by a flip-flop at
-full rate cannot avoid this, because the TUSER of a new beat is not known
-before the beat is taken.
+Within a frame the slice takes beats at full rate before their TUSER is seen,
+so a TUSER beat that cuts a frame short is accepted at once, as section 5.1 of
+the specification states. It stays at the head of the slice while the stage
+fills the rest of the frame. The stage then returns to idle, sees the held
+beat and requests a start of frame, and the sequencer takes the
+start-of-frame steps at its grant, as for a beat waiting at the port. While
+pixels past the width of a line are dropped (up to TLAST), every beat is taken
+and discarded, TUSER beats included.
+
+The in-flight counter adds every pixel written to the line buffer, filled ones
+included, and subtracts ``i_px_emitted``, which the emitter pulses one cycle
+after each output handshake. A pixel is written only while the counter is
+below ``geom.inflight_limit``. A full line ring or the in-flight limit reaches
+TREADY only once the slice is full, which is up to two beats later, so the
+specification gives the limit as L + 2 accepted pixels.
 
 The filter pulses ``o_row_filtered`` with the row's ``row_t`` once the last
 word of the row has been written back, and ``o_frame_filtered`` once the last
@@ -261,11 +289,227 @@ request only when it can take every beat of it, so RREADY stays high. Write
 requests split likewise, and the requester supplies data beats on its own
 port in order. ``o_wr_ack`` reports each request once all of its bursts have
 been answered, in request order per requester, with ``error`` set when any of
-them failed and ``resp`` holding the first failed response. ``o_rd_issue`` and ``o_rd_done`` report each read burst's address
-issue and last beat with its slot.
+them failed and ``resp`` holding the first failed response. ``o_rd_issue``
+and ``o_rd_done`` report each read burst's address issue and last beat with
+its slot.
 
 On the read side a request splitter steps to its next burst in the cycle after
 its grant and takes no part in arbitration in that cycle, so one requester
 issues at most one burst every two cycles. The pool count and the burst record
 are taken at the grant. A splitter takes its next request in the cycle after
 the grant of its last burst.
+
+Every read burst is tracked per ID from its grant to its last beat with the
+context tag, frame number and slot of its request. ``o_rd_err_info`` reports a
+failed burst from that record, and the sequencer writes READ_ERR from the
+report alone (frame, reference index from the requester, slot and response).
+The context table is not read, because a burst can end after its frame's
+context has been released and given to a later frame. The requesters fill
+``dma_rd_req_t.frame`` from the context of the frame they read for.
+
+The write arbiter grants a burst into the AW register slice and, in the same
+cycle, writes its ID and length into an order FIFO of 16 entries. The W path
+serves the head of that FIFO, taking the beats from the requester's data port
+into the W register slice at one beat a cycle, and pops the entry on the last
+beat. W order is therefore grant order, which is AW order, and write data
+never waits for AWREADY. The FIFO cannot overflow, because an entry lives from
+grant to last W beat, inside the pool's span from grant to response (AXI4
+answers a burst only after its last W beat), and the pool allows at most 16
+bursts. A requester that is slow to supply its data
+still stalls the data of the bursts granted after it.
+
+The table below lists the checks that ``vtnr_dma`` makes across its engines in
+simulation.
+
+============================== ===================================================
+Assertion                      Rule
+============================== ===================================================
+a_rd_req_hold, a_wr_req_hold   A request stays valid and stable until taken
+a_wr_data_hold                 A write data beat stays valid and stable until taken
+a_wr_data_grant                At most one requester is offered write data ready
+a_ar_id, a_aw_id               A burst's ID names its requester, and the burst
+                               continues that requester's oldest open request
+a_rd_pool_count                The read pool holds the bursts on the AR and R
+                               channels plus at most two in the AR slice
+a_rd_reports                   ``o_rd_issue`` less ``o_rd_done`` follows the bursts
+                               in flight on the port, one cycle later
+a_rd_limit, a_wr_limit         At most 32 reads and 16 writes outstanding
+a_wr_pool_count                The write pool holds the bursts addressed and not
+                               answered plus at most two in the AW slice
+a_wr_ack_requested             An acknowledgement has a request of its requester
+a_b_after_aw                   A response has an addressed burst of its ID
+a_w_length                     Every W burst has AWLEN plus one beats
+============================== ===================================================
+
+11 Coarse Estimator
+===================
+
+The coarse estimator (``vtnr_coarse``) takes descriptors through a two-entry
+input queue into a load stage, which works out the block's decimated support,
+its band window and its ring groups, and copies the support and the window
+from the current ring and the band into a load buffer. The search
+(``vtnr_coarse_search``) then takes the whole buffer, so the next block loads
+while this one is searched. A result stage sets ``coarse``, ORs a sticky
+per-context flag into ``failed[0]``, posts the fine window of frame t-1 to
+cache 0 through a four-entry post queue that drops a post when full, and
+feeds an output queue of eight descriptors. The output queue lets the coarse
+estimator run about one DRAM round trip ahead of the fine estimator.
+
+The current ring (``vtnr_coarse_cur``) holds 16 decimated lines of the
+current frames in a 1R1W RAM of 1,024 words, with a present bit per group set
+by the line's last beat. Groups are released once the last block of a row
+has loaded, and at 8x8 one row later because the next row reads them as its
+row above. A descriptor without a reference still waits for its groups, so
+the release order holds, and then passes with a zero vector.
+
+The band (``vtnr_coarse_band``) holds 16 decimated lines of frame t-1 in a
+1R1W RAM. It fetches whole lines in order, each request covering as many
+lines as ring room, the slot's commit counter and the 256-beat limit allow.
+It follows the DMA's split into bursts of at most 16 beats within 4 KB, so a
+failed burst fails every line it touches, and a line counts as present only
+when the burst holding its last beat has ended. The band serves one frame at
+a time, so the first block of a frame waits one DRAM round trip.
+
+The search keeps a 12 x 12 window of decimated samples whose rows shift up as
+the search moves down, evaluates two candidates a cycle on 32
+absolute-difference units, and applies the penalty and the tie rules. It takes
+``(2C + 1)^2 / 2 + 8`` cycles a block, and the next search waits for the
+winner because the winner is the next block's left vector. The table below
+gives the steady rate at RANGE 16, measured by the ``coarse_rate_b8`` and
+``coarse_rate_b16`` tests of ``make test``.
+
+======== ============== =================
+Block    Cycles a block Limit (0.9 x B^2)
+======== ============== =================
+8 x 8    49.0           57.6
+16 x 16  49.0           230.4
+======== ============== =================
+
+12 Fine Estimator
+=================
+
+The fine estimator (``vtnr_fine``) runs a load stage, a search stage and a
+drain stage, followed by an output FIFO of four descriptors. The load stage
+(``vtnr_fine_load``) registers the descriptor with its context, reads the B
+current lines from the line buffer (line H-1 stands in for lines below the
+frame) and the (B+6) x (B+6) window of frame t-1 from cache 0, one request a
+line at 8x8 and two at 16x16 (at x0 and x0 + 5). It computes DEV as the
+lines arrive and ORs the poison of the window pixels only. A finished load is
+held until the search stage takes it, so the next block loads while the
+current one is searched.
+
+The search stage (``vtnr_fine_search``) copies the window and the current
+block from the loader in one cycle. One 25-bit candidate mask drives the
+three rounds: round 1 is the in-range 5x5 full-pixel grid, and rounds 2 and 3
+are the in-range neighbours of the previous winner at steps of 2 and 1
+quarter pixels, with the winner's cost carried over. A slice is an 8x8
+quadrant, so a 16x16 candidate takes four slices. The 9x9 reference samples
+and the 8x8 current pixels of a slice are registered straight into the
+absolute-difference array (``vtnr_sad_array``), whose cost appears
+``SAD_LATENCY`` cycles after the last slice. The winner compare (cost, then
+``|vx| + |vy|``, then raster order) also forms the next round's masks, so the
+gap between rounds is seven cycles. A block enters the search only when the
+output FIFO has room, so a winner never waits.
+
+The table below gives the storage, all in flops because one candidate reads
+81 reference samples in a cycle.
+
+======================== ====================== ===========
+Storage                  Size                   Bits
+======================== ====================== ===========
+Windows                  2 x 22 x 22 pixels     15,488
+Current blocks           2 x 16 x 16 pixels     8,192
+======================== ====================== ===========
+
+The table below gives the cycles per block with an always-hitting cache,
+measured by the ``fine_budget_b8`` and ``fine_budget_b16`` tests of
+``make test``.
+
+======== ============== ==================
+Block    Cycles a block Limit (0.9 x B^2)
+======== ============== ==================
+8 x 8    48.5           57.6
+16 x 16  154.8          230.4
+======== ============== ==================
+
+With every candidate of the three rounds in range the search takes 41 + 2 x 7
+cycles at 8x8 (55) and 4 x 41 + 14 at 16x16 (178).
+
+13 Composer
+===========
+
+The composer (``vtnr_composer``) finds the vectors to reference indexes 1 to
+3 of each block. It is split into a front stage, a block FIFO, a loader and a
+refinement engine, and it owns the field band of frame t-1. The table below
+lists its modules.
+
+============================ ================================================
+Module                       Content
+============================ ================================================
+vtnr_composer_band           Field band reads, ring state and two entry RAMs
+vtnr_composer_front          Block centre, field lookup, predictors, posts
+vtnr_composer_load           Current block and window reads for one block
+vtnr_composer_refine         Window buffers, candidate sequence, SAD array,
+                             winners and output register
+vtnr_composer                FIFO of eight blocks and the connections
+============================ ================================================
+
+13.1 Front stage
+----------------
+
+The front stage takes one descriptor at a time. It computes the block centre
+and its field entry (ex, ey), waits until block row ey of the band is
+resident, reads the entry and forms the three predictors, then pushes the
+block into the FIFO and posts its windows. A block takes about six cycles in
+the front stage. A post that finds the previous post of its cache still
+waiting is dropped, so the front stage never waits for a cache. When
+reference 1 has failed for the block, the front stage reads no entry and
+marks the block for the left-neighbour rule. Its predictors are then formed
+in the loader, and no window is posted for it.
+
+13.2 Field band
+---------------
+
+The band holds eight block rows of frame t-1's field as ``band_entry_t``
+entries. Even block columns are kept in one 1R1W RAM and odd ones in another,
+so both entries of a 256-bit beat are written in the same cycle whatever the
+parity of the row's first entry. One read request covers one whole block
+row. Up to four requests are outstanding. Row r is requested once the slot's
+field commit counter exceeds r, and only while r lies between the lowest row
+that the current block row can reach and the highest row that the next block
+row can reach. The band restarts at the first block of every frame with two
+or more references, after the reads of the previous frame have returned. A
+row is failed when any of its beats returned an error, or when the slot is
+failed and the row lies at or below ``fail_row``.
+
+13.3 Loads and refinement
+-------------------------
+
+The loader takes a block from the FIFO when one of its two buffer slots is
+free, and reads the B current lines and the window of every refined
+reference, one request a cycle on each port. A window is B + 1 or B + 2 lines
+of B + 1 or B + 2 pixels. A block under the left-neighbour rule waits until
+the engine has finished the block to its left, because its predictors are
+that block's final vectors.
+
+The engine evaluates the nine candidates of each refined reference in raster
+order on its own ``vtnr_sad_array``, one slice a cycle. A candidate outside
+``[-4R, 4R]^2`` takes a cycle and is not issued. Two operand stages select the
+window lines of the slice and the four samples of each unit. The window
+buffers (two slots of three 18 x 18 windows, 31,104 bits) and the current
+block buffers (8,192 bits) are flops, because a slice reads up to nine window
+lines in one cycle.
+
+The table below gives the cycles per block with an always-hitting cache and
+four references, measured by the ``composer_perf*`` tests of ``make test``.
+The last two have reference 1 failed from the first block, so every block
+follows the left-neighbour rule.
+
+======== ================ ================ =================
+Block    Predictors       Cycles per block Limit (0.9 x B^2)
+======== ================ ================ =================
+8 x 8    Field            38.0             57.6
+16 x 16  Field            118.4            230.4
+8 x 8    Left neighbour   54.1             57.6
+16 x 16  Left neighbour   146.5            230.4
+======== ================ ================ =================

@@ -34,20 +34,21 @@ the run.
 
 The table below lists the testbenches.
 
-=============== ================== =================================
-Testbench       Files              Scope
-=============== ================== =================================
-Top level       ``dv/tb``          The block at its ports, the
-                                   reference model, the DRAM model
-Sequencer       ``dv/unit/seq``    Slots, holds, history, flush,
-                                   commit check, scheduler
-DMA             ``dv/unit/dma``    Requesters against the DRAM model
-Tile cache      ``dv/unit/cache``  Windows, misses, commit waits,
-                                   poison
-Median          ``dv/unit/median`` Insert stages against a sort
-DRAM model      ``dv/unit/dma``    Self-check of the memory model
-Model scenarios ``dv/model``       Hand-worked outcomes of the model
-=============== ================== =================================
+=============== ==================== ==========================================================
+Testbench       Files                Scope
+=============== ==================== ==========================================================
+Top level       ``dv/tb``            The block at its ports, the reference model, the DRAM model
+Sequencer       ``dv/unit/seq``      Slots, holds, history, flush, commit check, scheduler
+DMA             ``dv/unit/dma``      Requesters against the DRAM model
+Tile cache      ``dv/unit/cache``    Windows, misses, commit waits, poison
+Median          ``dv/unit/median``   Insert stages against a sort
+Coarse          ``dv/unit/coarse``   Decimated search, current ring, band, failures, rate
+Fine            ``dv/unit/fine``     Fine search, DEV, window failure rule, cycles per block
+Composer        ``dv/unit/composer`` Predictors, field band, refinement, failures, rate
+DRAM model      ``dv/unit/dma``      Self-check of the memory model
+Model scenarios ``dv/model``         Hand-worked outcomes of the model
+Model accuracy  ``dv/model``         Motion accuracy of the specified search
+=============== ==================== ==========================================================
 
 The top-level testbench is class based: an APB4 driver, a stream source with
 random TVALID gaps and every malformed shape, a stream sink with random
@@ -91,14 +92,32 @@ History, references, flush causes             ``top_size_change``, ``top_flush``
                                               ``seq_flush``, ``seq_history``
 Slot holds and commit counters                ``top_slow_write``, ``seq_slow_ack``,
                                               ``seq_slot_ref``, ``seq_read_hold``
-Scene cut                                     ``seq_scene_cut``
+Scene cut                                     ``seq_scene_cut``, ``top_scene_cut``
 Read errors                                   ``top_read_error_*``, ``dma_partial_err_s7``,
-                                              ``cache_late_fail_s7``, ``seq_read_err``
+                                              ``top_motion_read_error_*``,
+                                              ``cache_late_fail_s7``, ``seq_read_err``,
+                                              ``coarse_read_errors_s10``,
+                                              ``composer_field_err``, ``fine_poison``
+Read error charged after its context ends     ``dma_late_error``, ``seq_read_err_late``,
+                                              ``top_read_error_late_s75`` and ``s76``
+Write data ahead of its address               ``dma_clean_wmode*``, ``dma_wmode*``,
+                                              ``top_wmode0_s71`` to ``top_wmode3_s74``
+In-flight limit, TUSER in mid-frame           ``input_inflight_b16``, ``input_inflight_b8``,
+                                              ``input_enable_early_tuser_*``,
+                                              ``input_tuser_in_tail_*``
 Write errors                                  ``top_write_error_*``, ``seq_write_err``
 Backpressure without loss                     ``top_sink_hold``, ``top_stall70``,
                                               ``top_aw_hold``, ``top_w_hold``
 All candidates equal                          ``top_equal_candidates``
 Median and blend                              ``median_*``, every top-level test
+Motion search to a quarter pixel              ``top_motion_accuracy_b16``, ``_b8``,
+                                              ``model_accuracy``, ``fine_shift``
+Coarse search, penalty, current ring          ``coarse_*``
+Fine search rounds, ties, clamp, DEV          ``fine_*``
+Composition, field band, refinement           ``composer_*``
+Vectors off every border, partial blocks      ``top_motion_borders``
+Every search range from 4 to 16               ``top_motion_range``
+Tile-cache conflicts between blocks           ``top_tput_opposite_*``, ``top_tput_rotation_*``
 Random register sets over the whole range     ``top_random_s11`` to ``s16``,
                                               ``seq_random_s31`` to ``s36``
 ============================================= =============================================
@@ -107,24 +126,92 @@ Random register sets over the whole range     ``top_random_s11`` to ``s16``,
 =========
 
 The targets are measured as the specification's section 10 defines them.
-``top_tput_*`` print the raw frame period in cycles per pixel and the worst
-line latency, on 512x512 and 2048x128 frames at both block sizes, with a
-200-cycle read latency and AWREADY, WREADY and ARREADY each high on a random
-70% of cycles. ``top_tput_stall_512x512_b16`` repeats the run with 70% random
-video stalls, where the period is reported and nothing may be lost.
+The table below gives the test of ``make test`` that prints each figure on a
+``RESULT`` line, and the limit that the test applies.
 
-``top_speckle_static`` measures the speckle reduction on the phantom with
-independent speckle per frame and no motion. The speckle target with
-whole-pixel motion and the motion target need the estimators. The motion target counts
-a block as textured when its mean absolute deviation ``DEV / B^2`` is at
-least ``8 x 2^(D-8)``, D being the depth in bits.
+=================================== ===================================== ================
+Target                              Tests                                 Limit
+=================================== ===================================== ================
+Throughput, whole-pixel motion      ``top_tput_512x512_b16``, ``_b8``,    1.25 cycles
+                                    ``top_tput_2048x128_b16``, ``_b8``    per pixel
+Line latency, every line            The same tests                        2 x B x W + 4096
+Throughput with 70% video stalls    ``top_tput_stall_512x512_b16``        Reported
+Worst-case read load                ``top_tput_worst_512x512_b8``         Reported
+Cache conflicts                     ``top_tput_opposite_b16``, ``_b8``,   1.25 cycles
+                                    ``top_tput_rotation_b16``, ``_b8``    per pixel
+Motion accuracy                     ``top_motion_accuracy_b16``, ``_b8``  95%
+Speckle reduction, no motion        ``top_speckle_static``                1.6
+Speckle reduction with motion       ``top_speckle_motion``                1.6
+=================================== ===================================== ================
+
+5.1 Throughput and latency
+--------------------------
+
+The throughput tests run frames back to back with a 200-cycle read latency
+and AWREADY, WREADY and ARREADY each high on a random 70% of cycles, with the
+source always valid and the sink always ready. The content is a smooth
+texture with 30% multiplicative speckle, new in every frame, that moves by two
+pixels on one axis and one on the other between frames, the direction turning
+by a quarter turn each frame. RANGE is 16, PENALTY 0 and HISTORY 5. Eight
+frames are run, the period is measured from the first output pixel of each
+frame from frame 4 on to that of the next frame, and the latency of every
+line of every frame is compared with the limit. Each test also reports the R
+beats per cycle over the measured periods.
+
+``top_tput_worst_512x512_b8`` replaces the texture with flat speckle that is
+new in every frame, so the best vectors scatter over the whole range, at 8x8,
+RANGE 16 and PENALTY 0. Its figures are reported and not judged. The two
+cache-conflict patterns are judged like the other throughput tests, with six
+frames each. In ``top_tput_opposite_*`` the left half of the frame moves by
+(+1, +4) pixels per frame and the right half by (-1, -4), so the composed
+vectors of neighbouring blocks in one block row differ by up to 32 lines. In
+``top_tput_rotation_*`` the content turns about the frame centre by 0.01 rad
+per frame, about 3.6 pixels at the corners.
+
+5.2 Motion accuracy
+-------------------
+
+``top_motion_accuracy_b16`` and ``top_motion_accuracy_b8`` run 128x96 frames
+of 10 bits at RANGE 16 and PENALTY 0. The content is a sum of six plane waves
+of 0.03 to 0.12 cycles per pixel (the band of ``texture_subpixel.hex``), with
+directions spread over a half turn,
+computed at the exact displaced position so that every shift is exact. The
+ten shifts between frames range from (0.25, -0.5) to (-15.5, 14.5) pixels and
+take every quarter-pixel fraction and both signs on both axes. Vector index 0
+of frame t is read from its field entry in DRAM before the slot is reused,
+and is compared with the true shift.
+
+A block is textured when its mean absolute deviation ``DEV / B^2`` is at
+least ``8 x 2^(D-8)``, D being the depth in bits. A block is counted when it
+is textured, lies whole inside the frame, and the block displaced by the true
+shift, with the samples its interpolation reads, lies inside the frame. A
+counted block is within a quarter pixel when valid flag 0 of its entry is set
+and each component differs from the true vector by at most one quarter pixel.
+The figure is the share of counted blocks within a quarter pixel. Textured
+blocks whose true match reaches outside the frame are reported on a separate
+line and not judged, because the clamped samples there do not hold the moved
+content.
+
+5.3 Speckle reduction
+---------------------
+
+``top_speckle_static`` and ``top_speckle_motion`` read the phantoms
+``speckle_static.hex`` and ``speckle_motion.hex`` of ``dv/tests/cases`` and
+run them at HISTORY 5 and WEIGHT 256, at 16x16 and then at 8x8 blocks. For
+the frames that have four references, the standard deviation of each uniform
+region of the phantom (background, bright disc, dark box) is averaged over
+the frames, for the input and for the output. In the moving phantom the
+regions move one pixel right per frame and one pixel down every second
+frame, and the regions are taken at their position in each frame. The
+smallest ratio of the three regions is the figure.
 
 6 Cover Points
 ==============
 
-The table below lists the scenario cover points. Each is reached by the test
-named beside it. Line and branch coverage are measured by ``make coverage``
-(``doc/coverage.rst``).
+The table below lists the scenario cover points with the tests meant to reach
+them. They are counted as covergroup bins by ``make coverage``, which fails
+when a bin has no hit, and ``doc/coverage.rst`` gives the covergroups. Line
+and branch coverage are measured by the same target.
 
 ====================================== ====================================
 Cover point                            Reached by
@@ -148,11 +235,30 @@ Write channel held low for a block row ``top_aw_hold``, ``top_w_hold``
 Refill waiting for an uncommitted row  ``cache_random_*``
 ====================================== ====================================
 
-7 Not Yet Covered
-=================
+7 Known Issues
+==============
 
-The coarse and fine estimators, the composer and the SAD test do not exist
-yet, so no test covers motion, the SAD exclusion, a scene cut at the top
-level, the speckle target on moving phantoms, the motion-accuracy target or
-the worst-case read bandwidth at 8x8, range 16 and zero penalty. The model
-already computes all of them behind its ``estimators_present`` switch.
+The list below gives the tests that fail against the present build, and the
+weaknesses of the motion tests.
+
+1. On the accuracy content the model's own vectors put 340 of 350 counted
+   blocks (97.1%) within a quarter pixel at 16x16 blocks, and 1437 of 1542
+   (93.2%) at 8x8 blocks, which is below the target of 95% (``make test``,
+   ``top_motion_accuracy_b16`` and ``_b8``, printed on an ``INFO`` line). The
+   block is compared with the model bit for bit, so ``top_motion_accuracy_b8``
+   fails on its figure with a design that follows the specification, and it
+   is listed in ``dv/tests/known_issues.txt``. Of
+   the 105 misses at 8x8, 86 are more than one pixel off and 19 are two to
+   four quarter pixels off. The target of the specification's section 10
+   stands, and the search of section 8.2 does not meet it at 8x8 on this
+   content.
+2. ``speckle_motion.hex`` holds six frames, so only two frames with four
+   references enter the speckle figure with motion.
+3. The motion-accuracy figure leaves out partial blocks and blocks whose true
+   match reaches outside the frame (section 5.2). Vectors at the borders are
+   checked against the model only, in ``top_motion_borders``.
+4. ``top_scene_cut`` expects the cut on frame 3 of ``scene_cut.hex``. The
+   test also checks that the model declares it there, so a change of the
+   phantom or of the exclusion rule shows as a test failure.
+5. Each throughput and conflict test runs one seed and one motion pattern, and
+   the conflict tests measure one frame period each.
