@@ -75,13 +75,15 @@ module vtnr_cache_port
   // ===========================================================================
 
   function automatic logic [DIM_W-1:0] clamp_pos(input pos_t value, input pos_t limit);
+    logic [DIM_W-1:0] clamped;
     if (value < 0) begin
-      return '0;
+      clamped = '0;
     end else if (value > limit) begin
-      return DIM_W'(limit);
+      clamped = DIM_W'(limit);
     end else begin
-      return DIM_W'(value);
+      clamped = DIM_W'(value);
     end
+    return clamped;
   endfunction
 
   logic                         head_ctx_valid;

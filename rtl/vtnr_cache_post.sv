@@ -20,6 +20,7 @@ module vtnr_cache_post
 
     // one tile of the current window
     output logic                  o_tile_valid,
+    output logic                  o_tile_source,
     output logic [     CTX_W-1:0] o_tile_ctx,
     output logic [    SLOT_W-1:0] o_tile_slot,
     output logic [   STRIP_W-1:0] o_tile_strip,
@@ -67,13 +68,15 @@ module vtnr_cache_post
   // ===========================================================================
 
   function automatic logic [DIM_W-1:0] clamp_pos(input pos_t value, input pos_t limit);
+    logic [DIM_W-1:0] clamped;
     if (value < 0) begin
-      return '0;
+      clamped = '0;
     end else if (value > limit) begin
-      return DIM_W'(limit);
+      clamped = DIM_W'(limit);
     end else begin
-      return DIM_W'(value);
+      clamped = DIM_W'(value);
     end
+    return clamped;
   endfunction
 
   logic                    walk_valid_r;
@@ -164,6 +167,7 @@ module vtnr_cache_post
   end
 
   assign o_tile_valid     = walk_valid_r;
+  assign o_tile_source    = last_source_r;
   assign o_tile_ctx       = walk_ctx_r;
   assign o_tile_slot      = walk_slot_r;
   assign o_tile_strip     = strip_r;

@@ -39,12 +39,15 @@ module vtnr_ref_cache
 
   localparam int unsigned PORTS = 2;
   localparam int unsigned BANKS = 2;
-  localparam int unsigned SETS = 32;
-  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned ROW_SET_W = 2;
+  localparam int unsigned PAIR_SET_W = 3;
+  localparam int unsigned SET_W = $clog2(SIDES) + ROW_SET_W + PAIR_SET_W;
+  localparam int unsigned SETS = 2 ** SET_W;
   localparam int unsigned TILE_ROW_W = $clog2(MAX_HEIGHT / TILE_LINES);
   localparam int unsigned RAM_DEPTH = SETS * TILE_LINES;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned INFLIGHT = 8;
+  localparam int unsigned INFLIGHT = 16;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned LINE_IDX_W = STRIP_W + DIM_W;
 
@@ -62,12 +65,14 @@ module vtnr_ref_cache
     logic [SET_W-1:0] set;
   } fill_t;
 
-  // Sets are indexed by tile row mod 4 and strip pair mod 8, so every bank
-  // covers 256 pixels by 32 lines without conflict. A warp window is at most
-  // 17 lines (3 tile rows) and the windows in flight span at most 12 strips.
-  function automatic logic [SET_W-1:0] set_of(input logic [2:0] strip_pair,
-                                              input logic [1:0] row_low);
-    return {row_low, strip_pair};
+  // Each port fills its own half of the sets, so that an estimator running
+  // far ahead of the warp cannot evict the tiles of the warp window and the
+  // reverse. A half holds 4 tile rows by 8 strip pairs (256 pixels by 32
+  // lines over both banks).
+  function automatic logic [SET_W-1:0] set_of(input logic side,
+                                              input logic [PAIR_SET_W-1:0] strip_pair,
+                                              input logic [ROW_SET_W-1:0] row_low);
+    return {side, row_low, strip_pair};
   endfunction
 
   // ===========================================================================
@@ -118,6 +123,9 @@ module vtnr_ref_cache
   // ===========================================================================
 
   tag_t [BANKS-1:0][ SETS-1:0]            tag_r;
+  logic [PORTS-1:0][BANKS-1:0][SET_W-1:0] own_set;
+  logic [PORTS-1:0][BANKS-1:0][SET_W-1:0] other_set;
+  logic [PORTS-1:0][BANKS-1:0]            use_other;
   logic [PORTS-1:0][BANKS-1:0][SET_W-1:0] look_set;
   tag_t [PORTS-1:0][BANKS-1:0]            look_tag;
   logic [PORTS-1:0][BANKS-1:0]            look_match;
@@ -125,10 +133,33 @@ module vtnr_ref_cache
   logic [PORTS-1:0][BANKS-1:0]            look_miss;
   logic [PORTS-1:0]                       all_hit;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the poison flag plays no part in a match
+  function automatic logic tag_holds(input tag_t tag, input logic [SLOT_W-1:0] slot,
+                                     input logic [STRIP_W-1:0] strip,
+                                     input logic [TILE_ROW_W-1:0] row);
+    return (tag.valid || tag.pending) && (tag.slot == slot) && (tag.strip == strip) &&
+           (tag.row == row);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A read is served from the half of the other port when only that half
+  // holds the tile. Misses are always refilled into the half of the port.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       for (int b = 0; b < BANKS; b++) begin
-        look_set[p][b] = set_of(look_strip[p][b][3:1], look_row[p][1:0]);
+        own_set[p][b] = set_of(
+            1'(p), look_strip[p][b][PAIR_SET_W:1], look_row[p][ROW_SET_W-1:0]
+        );
+        other_set[p][b] = set_of(
+            !1'(p), look_strip[p][b][PAIR_SET_W:1], look_row[p][ROW_SET_W-1:0]
+        );
+        use_other[p][b] = !tag_holds(
+            tag_r[b][own_set[p][b]], look_slot[p], look_strip[p][b], look_row[p]
+        ) && tag_holds(
+            tag_r[b][other_set[p][b]], look_slot[p], look_strip[p][b], look_row[p]
+        );
+        look_set[p][b] = use_other[p][b] ? other_set[p][b] : own_set[p][b];
         look_tag[p][b] = tag_r[b][look_set[p][b]];
         look_match[p][b] = (look_tag[p][b].slot == look_slot[p]) &&
                            (look_tag[p][b].strip == look_strip[p][b]) &&
@@ -274,6 +305,7 @@ module vtnr_ref_cache
   // ===========================================================================
 
   logic                  post_valid;
+  logic                  post_source;
   logic [     CTX_W-1:0] post_ctx;
   logic [    SLOT_W-1:0] post_slot;
   logic [   STRIP_W-1:0] post_strip;
@@ -291,6 +323,7 @@ module vtnr_ref_cache
       .o_post_ready    (o_post_ready),
       .i_post          (i_post),
       .o_tile_valid    (post_valid),
+      .o_tile_source   (post_source),
       .o_tile_ctx      (post_ctx),
       .o_tile_slot     (post_slot),
       .o_tile_strip    (post_strip),
@@ -307,6 +340,7 @@ module vtnr_ref_cache
   logic                           demand_issue;
   logic                           post_bank;
   logic [              SET_W-1:0] post_set;
+  logic [              SET_W-1:0] post_other_set;
   logic                           post_present;
   logic                           post_protected;
   logic                           post_skip;
@@ -332,11 +366,10 @@ module vtnr_ref_cache
   // posted tile
   always_comb begin
     post_bank = post_strip[0];
-    post_set = set_of(post_strip[3:1], post_row[1:0]);
-    post_present   = (tag_r[post_bank][post_set].valid || tag_r[post_bank][post_set].pending) &&
-                     (tag_r[post_bank][post_set].slot == post_slot) &&
-                     (tag_r[post_bank][post_set].strip == post_strip) &&
-                     (tag_r[post_bank][post_set].row == post_row);
+    post_set = set_of(post_source, post_strip[PAIR_SET_W:1], post_row[ROW_SET_W-1:0]);
+    post_other_set = set_of(!post_source, post_strip[PAIR_SET_W:1], post_row[ROW_SET_W-1:0]);
+    post_present = tag_holds(tag_r[post_bank][post_set], post_slot, post_strip, post_row) ||
+                   tag_holds(tag_r[post_bank][post_other_set], post_slot, post_strip, post_row);
     post_protected = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
       if (look_valid[p] && look_need[p][post_bank] && (look_set[p][post_bank] == post_set)) begin
@@ -350,18 +383,20 @@ module vtnr_ref_cache
   end
 
   // chosen refill
+  logic                  new_side;
   logic [     CTX_W-1:0] new_ctx;
   logic [    SLOT_W-1:0] new_slot;
   logic [   STRIP_W-1:0] new_strip;
   logic [TILE_ROW_W-1:0] new_row;
 
   assign issue         = demand_issue || post_issue;
+  assign new_side      = demand_issue ? owner_r : post_source;
   assign new_ctx       = demand_issue ? look_ctx[owner_r] : post_ctx;
   assign new_slot      = demand_issue ? look_slot[owner_r] : post_slot;
   assign new_strip     = demand_issue ? look_strip[owner_r][demand_bank] : post_strip;
   assign new_row       = demand_issue ? look_row[owner_r] : post_row;
   assign fill_new.bank = new_strip[0];
-  assign fill_new.set  = set_of(new_strip[3:1], new_row[1:0]);
+  assign fill_new.set  = set_of(new_side, new_strip[PAIR_SET_W:1], new_row[ROW_SET_W-1:0]);
 
   // ===========================================================================
   // Tag update
