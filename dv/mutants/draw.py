@@ -7,6 +7,7 @@ dv/mutants/mutants.tsv. An existing table is never rewritten. When rows have
 left it, the shortfall of each class is drawn again and appended.
 
   draw.py            write the table, or append the shortfall
+  draw.py --units U  append lines of units that joined later, per class
   draw.py --list     print every candidate line with its class and fault
 """
 
@@ -51,6 +52,9 @@ UNITS = [
     (r"vtnr_input\w*\.sv", "input"),
     (r"vtnr_warp\w*\.sv", "warp"),
     (r"vtnr_fifo\w*\.sv", "fifo"),
+    (r"vtnr_coarse\w*\.sv", "coarse"),
+    (r"vtnr_(fine\w*|sad_array)\.sv", "fine"),
+    (r"vtnr_composer\w*\.sv", "composer"),
     (r"vtnr_(\w+)\.sv", None),  # any other file is its own unit
 ]
 
@@ -61,6 +65,9 @@ TESTS = {
     "cache":  "cache_random_s1",
     "seq":    "seq_random_s31",
     "regs":   "top_registers",
+    "coarse": "coarse_random_s1",
+    "fine":   "fine_random_s1",
+    "composer": "composer_basic8",
 }
 TOP_TEST = "top_random_s11"
 
@@ -525,11 +532,47 @@ def draw(existing):
     return drawn
 
 
+def draw_units(existing, units, per_class):
+    """Draws per_class lines of each class for each named unit, for units
+    that joined after the table was first drawn."""
+    pool = candidates()
+    taken = {(r["file"], r["old"]) for r in existing}
+    drawn = []
+    for unit in units:
+        have = [r for r in existing if r["unit"] == unit]
+        if have:
+            print(f"draw.py: unit {unit} already has {len(have)} rows")
+            continue
+        per_file = {}
+        for klass in PER_CLASS:
+            keys = [f"{r['file']}:{r['line']}" for r in pool
+                    if r["unit"] == unit and r["class"] == klass]
+            by_key = {f"{r['file']}:{r['line']}": r for r in pool}
+            count = 0
+            for key in shuffled(keys):
+                if count >= per_class:
+                    break
+                row = by_key[key]
+                if (row["file"], row["old"]) in taken or per_file.get(row["file"], 0) >= FILE_CAP:
+                    continue
+                per_file[row["file"]] = per_file.get(row["file"], 0) + 1
+                taken.add((row["file"], row["old"]))
+                drawn.append(row)
+                count += 1
+            if count < per_class:
+                sys.exit(f"draw.py: only {count} {klass} lines available in {unit}")
+    return drawn
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
     parser.add_argument("--table", default=str(TABLE), help="table to use instead")
+    parser.add_argument("--units", default="",
+                        help="comma-separated units that joined later, drawn on their own")
+    parser.add_argument("--per-class", type=int, default=1,
+                        help="lines of each class drawn for each unit named by --units")
     args = parser.parse_args()
     set_table(pathlib.Path(args.table))
 
@@ -539,7 +582,10 @@ def main():
         return
 
     existing = read_table() if TABLE.exists() else []
-    drawn = draw(existing)
+    if args.units:
+        drawn = draw_units(existing, args.units.split(","), args.per_class)
+    else:
+        drawn = draw(existing)
     if not drawn:
         print(f"{shown(TABLE)}: {len(existing)} rows, nothing to add")
         return
