@@ -77,30 +77,26 @@ Excluded                          Reason
 ================================= =============================================
 ``dv/*``                          Testbenches and models, not design code
 The simulator's ``std`` package   Not design code
-``clamp_pos`` if chain in         Arms whose only statement is a ``return``,
-``vtnr_cache_port.sv`` and        which the simulator counts as never taken,
-``vtnr_cache_post.sv``            with the branch points of their if chain
-``times_fraction`` items in       As above
-``vtnr_warp_interp.sv`` (4)
-``block_pixels`` body and         As above
-``depth_mask`` items in
-``vtnr_pkg.sv`` (5)
 ================================= =============================================
 
 The simulator counts an if or case arm, or a function body, whose only
 statement is a ``return`` as never taken. A three-item case on a two-bit
 selector in a function, with every item taken, gave a count of zero on every
-item while the function's own point counted every call. The branch points
-of the if chain in ``clamp_pos`` also read zero, although one of its arms runs
-on every call. These points are
-therefore excluded one by one, by line number, and the line numbers must
-follow any edit of these files. An exclusion can be dropped once its
-function gives each arm an assignment to a result variable, a form that has
-not yet been tried with the simulator.
+item while the function's own point counted every call. The functions of the
+design that had such arms (``clamp_pos`` in ``vtnr_cache_port.sv`` and
+``vtnr_cache_post.sv``, ``times_fraction`` in ``vtnr_warp_interp.sv``,
+``block_pixels`` and ``depth_mask`` in ``vtnr_pkg.sv``) now assign a result
+variable in each arm and return it once, so no arm is excluded.
 
 Code under ``ifndef SYNTHESIS`` (assertion helper registers and blocks) is
 not excluded and counts like any other code. The defaults of the state cases
 in ``vtnr_input.sv`` and ``vtnr_seq.sv`` are not excluded either.
+
+Bins that no listed test reaches yet are listed, each with its reason, in
+``dv/coverage/unhit_bins.txt``. The run reports them and does not fail on
+them, in the way ``dv/tests/known_issues.txt`` treats a failing test. A listed
+bin that is hit is reported so that its line can be removed, and a line that
+names no bin fails the run.
 
 4 Cover Points
 ==============

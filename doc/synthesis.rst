@@ -132,30 +132,49 @@ not timed at this step. The table below gives the figures of both builds.
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
 ================================== ================== ======================
-Cells                              181,246            169,581
-Flip-flops                         35,256             37,009
-Macros                             134                80
-Total area                         188,132 um2        68,495 um2
-Macro area                         162,664 um2        43,966 um2
-Flip-flop area                     10,282 um2         10,793 um2
-Other logic area                   15,186 um2         13,737 um2
-Estimated worst slack              +21 ps             +2 ps
-Unbuffered worst slack             +83 ps             +237 ps
-Unbuffered total negative slack    0 ps               0 ps
-Unbuffered failing endpoints       0                  0
-Wall time (2 threads)              70 s               51 s
+Cells                              729,836            169,581
+Flip-flops                         149,625            37,009
+Macros                             258                80
+Total area                         319,005 um2        68,495 um2
+Macro area                         215,058 um2        43,966 um2
+Flip-flop area                     43,632 um2         10,793 um2
+Other logic area                   60,315 um2         13,737 um2
+Estimated worst slack              +3 ps              +2 ps
+Unbuffered worst slack             -797.5 ps          +237 ps
+Unbuffered total negative slack    -922,704 ps        0 ps
+Unbuffered failing endpoints       5,311              0
+Wall time (2 threads)              311 s              51 s
 ================================== ================== ======================
 
-The clock of 3125 ps is met in both builds, by the estimate and in the
-unbuffered timing. The figures were read from ``summary.rpt``, ``area.rpt``,
+The full build includes the coarse and fine estimators and the composer. The
+reduced build was not synthesized again after they were added, so its column
+gives the build without them. In the full build the clock of 3125 ps is met by
+the estimate with 3 ps to spare, while the unbuffered timing fails at 5,311
+endpoints. The figures were read from ``summary.rpt``, ``area.rpt``,
 ``estimate.rpt`` and the log, and the summary that ``make synth`` prints gives
 the same values.
+
+The table below gives the worst unbuffered path of each unit that fails, as
+the summary of ``make synth`` lists them.
+
+======= ============================== ================================== =========== ==========
+Unit    Start point                    End point                          Endpoints   Worst
+======= ============================== ================================== =========== ==========
+warp    ``seq_line_r``                 Window macro read address           28          -797.5 ps
+cache   ``u_port.look_tile_row_r``     ``u_ref_cache.tag_r``               5,256       -465.8 ps
+coarse  ``load_desc_r``                ``band_select_r``                   27          -116.1 ps
+======= ============================== ================================== =========== ==========
+
+The cache path runs through the lookup of both halves of the sets, which the
+split between the estimator and warp ports added. These paths must be
+pipelined before layout.
 
 4.2 Paths by unit
 -----------------
 
-The table below lists the worst paths that the reports name, with their
-slack. The figures of the full build are read from the reports of
+The table below lists the worst paths that the reports of the build without
+the estimators named, with their slack. The figures of the full build were
+read from the reports of
 ``make synth`` (``worst.rpt``, ``paths_macros.rpt`` and ``estimate.rpt``), and
 those marked reduced from the same reports of ``make synth-reduced``. A slack
 given as met is not listed in that report but lies above its worst figure.

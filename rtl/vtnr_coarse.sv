@@ -519,7 +519,6 @@ module vtnr_coarse
   logic        search_valid_r;
   logic        search_ref_r;
   logic        search_failed_r;
-  logic  [2:0] search_steps_r;
   logic        search_done_r;
   logic        search_start;
   logic        search_busy;
@@ -575,7 +574,6 @@ module vtnr_coarse
       search_desc_r   <= load_desc_r;
       search_ref_r    <= has_ref_r;
       search_failed_r <= has_ref_r && window_failed_r;
-      search_steps_r  <= steps_r;
     end
   end
 
@@ -697,6 +695,15 @@ module vtnr_coarse
 
 `ifndef SYNTHESIS
   localparam int unsigned TRACK = 16;
+
+  // search span of the block in the search, for the range check
+  logic [2:0] search_steps_r;
+
+  always_ff @(posedge i_clk) begin
+    if (transfer) begin
+      search_steps_r <= steps_r;
+    end
+  end
 
   typedef struct packed {
     logic [CTX_W-1:0]    ctx;

@@ -142,6 +142,21 @@ def type_report(kind, merged, build_dir):
 # Main
 # =============================================================================
 
+UNHIT = ROOT / "dv" / "coverage" / "unhit_bins.txt"
+
+
+def read_unhit_bins():
+    """Bins listed as known issues, each with its reason: reported, not failed."""
+    listed = {}
+    if UNHIT.exists():
+        for line in UNHIT.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                listed[key] = reason.strip()
+    return listed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", default="build/coverage")
@@ -225,9 +240,20 @@ def main():
         if not bins:
             problems.append("covergroup: no bin in the tool's hierarchy report")
         print(f"\ncovergroup bins: {len(bins) - len(missed)} of {len(bins)} hit")
+        listed = read_unhit_bins()
         for name in missed:
-            print(f"  NOT HIT {name}")
-            problems.append(f"covergroup bin {name} has no hit")
+            reason = next((why for key, why in listed.items() if name.endswith(key)), None)
+            if reason is None:
+                print(f"  NOT HIT {name}")
+                problems.append(f"covergroup bin {name} has no hit")
+            else:
+                print(f"  NOT HIT {name} (listed: {reason})")
+        for key in listed:
+            matches = [name for name in bins if name.endswith(key)]
+            if not matches:
+                problems.append(f"{UNHIT.name}: {key} names no bin")
+            elif all(bins[name][0] > 0 for name in matches):
+                print(f"  listed bin {key} is hit, its entry can be removed")
 
     print(f"\ncoverage run: {len(outcomes)} tests, {len(files)} data files, "
           f"{(time.time() - start) / 60:.1f} min")

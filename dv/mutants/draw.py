@@ -533,22 +533,21 @@ def draw(existing):
 
 
 def draw_units(existing, units, per_class):
-    """Draws per_class lines of each class for each named unit, for units
+    """Tops up each named unit to per_class lines of each class, for units
     that joined after the table was first drawn."""
     pool = candidates()
     taken = {(r["file"], r["old"]) for r in existing}
     drawn = []
     for unit in units:
-        have = [r for r in existing if r["unit"] == unit]
-        if have:
-            print(f"draw.py: unit {unit} already has {len(have)} rows")
-            continue
         per_file = {}
+        for row in existing:
+            if row["unit"] == unit:
+                per_file[row["file"]] = per_file.get(row["file"], 0) + 1
         for klass in PER_CLASS:
             keys = [f"{r['file']}:{r['line']}" for r in pool
                     if r["unit"] == unit and r["class"] == klass]
             by_key = {f"{r['file']}:{r['line']}": r for r in pool}
-            count = 0
+            count = sum(1 for r in existing if r["unit"] == unit and r["class"] == klass)
             for key in shuffled(keys):
                 if count >= per_class:
                     break
@@ -561,6 +560,8 @@ def draw_units(existing, units, per_class):
                 count += 1
             if count < per_class:
                 sys.exit(f"draw.py: only {count} {klass} lines available in {unit}")
+    if not drawn:
+        print("draw.py: every named unit has its rows")
     return drawn
 
 

@@ -149,9 +149,13 @@ def run_two_state(tests, args, build_dir, log_dir, extra):
     benches = sorted({(t[1], t[2]) for t in tests})
     binaries = {}
     failed_builds = set()
-    per_build_jobs = max(1, args.jobs // max(1, min(len(benches), args.jobs)))
+    # The bench with the most tests is the largest build and gates the most
+    # runs, so it gets every job and the others build beside it with one.
+    uses = {b: sum(1 for t in tests if (t[1], t[2]) == b) for b in benches}
+    largest = max(benches, key=lambda b: uses[b])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(build, f, t, build_dir, per_build_jobs, extra): (f, t)
+        futures = {pool.submit(build, f, t, build_dir, args.jobs if (f, t) == largest else 1,
+                               extra): (f, t)
                    for f, t in benches}
         for future in concurrent.futures.as_completed(futures):
             ok, binary, log = future.result()
