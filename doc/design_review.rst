@@ -139,10 +139,11 @@ RTL was written.
                                                         in the model and the remaining
                                                         misses are within one pixel. The
                                                         8x8 figure is a known issue.
-26 Tiles of blocks in flight with different    major    Throughput runs with two regions   ``top_tput_opposite_b16``,
-   vectors could evict each other in the                moving apart and with a rotation.  ``top_tput_opposite_b8``,
-   tile cache.                                                                             ``top_tput_rotation_b16``,
-                                                                                           ``top_tput_rotation_b8``
+26 Tiles of blocks in flight with different    major    Each tile cache splits its sets    ``top_tput_opposite_b16``,
+   vectors could evict each other in the                between the estimator and warp     ``top_tput_opposite_b8``,
+   tile cache, and the estimators' windows              ports and keeps 16 refills in      ``top_tput_rotation_b16``,
+   evicted the warp's until the 2048x128                flight. Latency and some frame     ``top_tput_rotation_b8``,
+   runs stalled.                                        periods still miss (README).       ``top_tput_2048x128_b16``
 27 A search window that depended on the        critical Search windows are fixed           ``fine_poison``,
    evaluated candidates made the failure rule           rectangles per block, and the      ``top_motion_read_error_b16``,
    depend on data that may itself be failed,            decimated and field bands fail     ``top_motion_read_error_b8``,

@@ -210,6 +210,16 @@ Responses of one port return in request order. A refill waits until the
 slot's pixel commit counter covers the tile. A post names a window that will
 be read soon; the cache may refill its tiles early or drop the post.
 
+Each cache has two single-port banks by strip parity, each of 64 sets of one
+tile. A set is chosen by the port (estimator or warp), the tile row modulo 4
+and the strip pair modulo 8, so each port refills only its own half, which
+covers 256 pixels by 32 lines, and the estimator, which runs many blocks
+ahead, never evicts a tile that the warp still needs. A read or a post looks
+in both halves and takes a tile from the other port's half when only that
+half holds it, valid or pending, so a tile fetched for the estimator is not
+fetched again for the warp. Up to 16 refills per reference are in flight,
+which matches the DMA's cap per requester.
+
 7 Pixel Path
 ============
 

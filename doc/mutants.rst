@@ -90,6 +90,13 @@ a line of the same class. ``run.py --check`` compares every row with the RTL
 without building, and ``--prune`` removes the rows that are gone or do not
 build.
 
+The coarse estimator, the fine estimator (with ``vtnr_sad_array``) and the
+composer were designed after the 30 lines were drawn. ``draw.py --units
+coarse,fine,composer`` draws one control and one data line for each of them
+from its own files, with the same shuffle, and appends them under new ids, so
+each of these units has a share of two rows. A unit that loses a row is
+topped up by the same call.
+
 3 Table
 =======
 
@@ -99,7 +106,7 @@ Its header comment repeats that every row is a deliberate test bug.
 ========= ===================================================================
 Column    Content
 ========= ===================================================================
-id        Mutant id (``m01`` to ``m30``)
+id        Mutant id
 unit      Unit of the file
 file      RTL file, relative to the repository root
 line      Line number in the RTL at the draw
@@ -119,6 +126,9 @@ dma                               ``dma_random_s1`` (``dv/tests/units.list``)
 median                            ``median_seed2`` (``dv/tests/model.list``)
 cache                             ``cache_random_s1`` (``dv/tests/units.list``)
 seq, regs                         ``seq_random_s31`` (``dv/tests/seq.list``)
+coarse                            ``coarse_random_s1`` (``dv/tests/coarse.list``)
+fine                              ``fine_random_s1`` (``dv/tests/fine.list``)
+composer                          ``composer_basic8`` (``dv/tests/composer.list``)
 every other unit                  ``top_random_s11`` (``dv/tests/top.list``)
 ================================= ===========================================
 
@@ -160,6 +170,11 @@ that does not build is never a kill, and it fails the run. Per-mutant logs
 and ``results.tsv`` are written to ``build/mutants/``.
 
 A unit joins ``enabled.txt`` once its own tests pass in CI.
+
+A row holds the line number of its drawn line. ``run.py --relocate`` moves a
+row whose unchanged text now stands on exactly one other line of its file,
+so an edit above a drawn line does not remove the row. A row whose text is
+gone is removed by ``run.py --prune`` and replaced by a new draw.
 
 5 Results
 =========
@@ -222,8 +237,6 @@ after design changes, and m31 to m34 were drawn in their place.
   with the same response, so the case is never produced. A DMA test with an
   error response on one non-final beat, checked against the burst error
   report, would catch it.
-* A row holds a line number. An edit above a drawn line moves it, and the
-  row then ends as ``gone`` and must be pruned and replaced by a new draw.
 * No mutant has been checked for equivalence by a formal tool.
 * Stuck faults apply to almost every assignment, so they make up 19 of the
   30 rows, and two of them (m15, m20) change only a reset value.
