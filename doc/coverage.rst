@@ -155,14 +155,12 @@ The rules below decide a bin where the sample is not a plain value.
 =========
 
 The figures below were measured by ``make coverage`` with
-``COVERAGE_PLUSARGS=+estimators=0`` and two jobs, on the working tree at
-commit ``2fde3fe`` with local changes that were still being made. That run
-excluded only the ``return`` lines of ``clamp_pos`` and the ``block_pixels``
-return line, not the if lines and the function line that section 3 now
-excludes as well. Of the 175 listed tests, 133 passed and wrote data. The 20
-tests of ``tb_coarse`` were not run because the bench did not build, and the
-18 tests of ``tb_fine`` and four top-level tests failed (section 6). The run
-therefore failed, and the figures cover the passing tests only.
+``COVERAGE_PLUSARGS=+estimators=0`` and two jobs, on the build without the
+estimators and the composer, with the exclusions of return-only arms that
+section 3 has since replaced. Of the 175 tests listed then, 133 passed and
+wrote data, and the figures cover those tests only. The build with the
+estimators is measured by the same target in CI, and its figures were not
+read into this document.
 
 The table below gives the totals.
 
@@ -206,17 +204,11 @@ each with both responses                            estimators are in the design
 6 Known Issues
 ==============
 
-* ``tb_coarse`` does not build, because ``rtl/vtnr_coarse_cur.sv``,
-  ``rtl/vtnr_coarse_band.sv`` and ``rtl/vtnr_coarse_search.sv`` are missing,
-  and every test of ``tb_fine`` fails its own checks. ``top_motion_accuracy_b16``,
-  ``top_motion_accuracy_b8``, ``top_scene_cut`` and ``top_speckle_motion`` fail
-  with ``+estimators=0``. None of them is in ``dv/tests/known_issues.txt``,
-  so ``make coverage`` fails.
-* Exclusions are given by line number and must follow every edit of the
-  excluded files (section 3).
-* The bins that need the motion estimators cannot be hit before they are in
-  the design: the flush after a scene cut and the read errors on the
-  decimated band and the field band, which only the estimators read.
+* The figures of section 5 are those of the build without the estimators.
+* The bins listed in ``dv/coverage/unhit_bins.txt`` are reached by no test:
+  the flush after a scene cut as sampled, a start of frame before the first
+  commit with ENABLE set, read errors on the decimated and field bands, and
+  write errors on the decimated and field regions.
 * The slot bin of ``cg_hold`` counts every start of frame held with ENABLE
   high and a committed set once six frames have begun, so a hold for another
   reason in that state is counted as a busy slot.

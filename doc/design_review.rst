@@ -131,8 +131,9 @@ RTL was written.
    assertions.                                          placement, outstanding limits and  ``vtnr_dma``, on in every test
                                                         channel stability at the top, and
                                                         engine crossings in the DMA.
-24 Two mutant waivers rested on reasons that   minor    Both are run again with the        ``make mutants``
-   end with the estimators.                             estimators in place.
+24 Two mutant waivers rested on reasons that   minor    Both were run again with the       ``make mutants``, m25 by
+   end with the estimators.                             estimators. m25 is killed, and     ``top_scene_cut``
+                                                        m09's reason still holds.
 25 A coarse vector one decimated pixel off     major    Accuracy measured on 1,000 or more ``model_accuracy``,
    leaves the true vector outside the fine              textured blocks per block size.    ``top_motion_accuracy_b16``,
    search, so accuracy rested on 48 blocks.             Two search changes were evaluated  ``top_motion_accuracy_b8``
