@@ -41,8 +41,7 @@ neither simulated nor measured, and the RAM models take its place.
 ``COVERAGE_JOBS`` parallel jobs (``JOBS`` by default). The benches are built
 one at a time with every job, and the tests run once the last build has
 ended. Extra plusargs for every test can be given in
-``COVERAGE_PLUSARGS`` (for example ``+estimators=0``), and none are given by
-default.
+``COVERAGE_PLUSARGS``, and none are given by default.
 
 The table below lists the outputs.
 
@@ -154,9 +153,9 @@ The rules below decide a bin where the sample is not a plain value.
 5 Results
 =========
 
-The figures below were measured by ``make coverage`` with
-``COVERAGE_PLUSARGS=+estimators=0`` and two jobs, on the build without the
-estimators and the composer, with the exclusions of return-only arms that
+The figures below were measured by ``make coverage`` with two jobs, on the
+build without the estimators and the composer, with the model held at zero
+vectors, with the exclusions of return-only arms that
 section 3 has since replaced. Of the 175 tests listed then, 133 passed and
 wrote data, and the figures cover those tests only. The build with the
 estimators is measured by the same target in CI, and its figures were not

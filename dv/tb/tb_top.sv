@@ -198,7 +198,6 @@ module tb_top;
   int unsigned             seed;
   int unsigned             watchdog_limit;
   int unsigned             frames_override;
-  int unsigned             estimators;
 
   // end-of-run expectations a test may change
   bit                      expect_frames = 1'b1;
@@ -225,7 +224,6 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 100000;
     if (!$value$plusargs("frames=%d", frames_override)) frames_override = 0;
-    if (!$value$plusargs("estimators=%d", estimators)) estimators = 1;
     process::self().srandom(seed);
     vtnr_tb_log::test_name = test_name;
     vtnr_tb_log::seed      = seed;
@@ -233,7 +231,7 @@ module tb_top;
 
     model                    = new();
     model.stats_present      = 1'b1;
-    model.estimators_present = estimators != 0;
+    model.estimators_present = 1'b1;
     apb                      = new(apb_if);
     source                   = new(s_if);
     scoreboard               = new();
@@ -249,8 +247,7 @@ module tb_top;
       dram_trigger();
     join_none
 
-    vtnr_tb_log::info($sformatf("test %s seed %0d, estimators in the model %0d", test_name, seed,
-                                estimators != 0));
+    vtnr_tb_log::info($sformatf("test %s seed %0d", test_name, seed));
     run_test(test_name);
     finish_run();
   end
