@@ -205,7 +205,7 @@ each with both responses                            estimators are in the design
 
 * The figures of section 5 are those of the build without the estimators.
 * The bins listed in ``dv/coverage/unhit_bins.txt`` are reached by no test:
-  the flush after a scene cut as sampled, a start of frame before the first
+  a start of frame before the first
   commit with ENABLE set, read errors on the decimated and field bands, read
   errors on reference 4, which the read-error tests reached before the
   estimators were added but not in a partial coverage run of this build, and
