@@ -528,11 +528,28 @@ refined over its 3 x 3 quarter-pixel neighbourhood against frame t-k, within
 ``[-4R, 4R]^2``, with the SAD as cost. The winner is the vector to reference
 index k-1 and its SAD is SAD_(k-1).
 
-When reference 1 is excluded for a block by a failed read (section 9.2), v1 is
-not used for composition. The predictor for reference k is then the final
-vector to reference index k-1 of the block to the left in the same row, or
-zero for the first block of a row, and refinement proceeds as above. The
-field entry of such a block has valid flag 0 clear.
+References are counted by frame distance. Reference k of frame t is frame
+t-k (section 6.2), so ``e.vec[k-2]``, frame t-1's vector to its reference
+index k-2, points to frame t-k as well. Where frame t-1 had fewer references,
+its flag for that index is clear and the predictor is ``k x v1``.
+
+v1 is lost for a block when the block's own decimated band lines or its own
+fine search window (section 9.2) contain a sample of a failed burst. A failed
+read in an earlier block, which excludes reference 1 from the rest of the
+frame, does not make v1 lost. For a block whose v1 is lost, composition uses
+a substitute in place of v1, the first of the following that exists:
+
+1. The v1 of the nearest block to its left in the same row whose v1 was not
+   lost.
+2. ``16 x (cx, cy)``, the block's coarse vector in quarter pixels, when the
+   block's band lines did not fail.
+3. Zero.
+
+The substitute is clamped per component to ``[-4R, 4R]`` and then takes the
+place of v1 in the rules above, the field lookup included. The field entry of
+such a block has valid flag 0 clear. A field row of frame t-1 that failed
+(section 9.2) gives an entry whose flags are all taken as clear, so the
+predictors of that block are ``k x v1``.
 
 8.3 Block statistics
 --------------------
@@ -677,8 +694,8 @@ it. A line or field row at or below ``fail_row`` of a failed slot is failed
 likewise (section 6.5).
 
 The data of a failed burst is undefined. Results that can depend on it are
-never used. Reference 1 failed for a block means v1 is not used for
-composition (section 8.2), its SAD does not count (section 8.4), and its field
+never used. A lost v1 is replaced in composition (section 8.2). Reference 1
+failed for a block means its SAD does not count (section 8.4), and its field
 vector, whose valid flag is clear, is undefined. The field vector of every
 reference whose valid flag is clear is undefined, and a test compares only
 vectors whose flag is set.

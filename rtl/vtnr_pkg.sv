@@ -124,6 +124,16 @@ package vtnr_pkg;
   localparam int unsigned SEG_PIXELS   = 17;  // pixels returned by one window read
   localparam int unsigned CACHE_RD_LATENCY_MAX = 8;
 
+  localparam int unsigned CACHE_TILES   = 128;  // tile slots per reference
+  localparam int unsigned CACHE_BANKS   = 2;  // by strip parity
+  localparam int unsigned WIN_STRIPS    = 3;  // strips one window can span
+  localparam int unsigned WIN_ROWS      = 4;  // tile rows one window can span
+  localparam int unsigned NUM_HANDLES   = 32;  // window table entries per reference
+  localparam int unsigned HANDLE_W      = $clog2(NUM_HANDLES);
+  localparam int unsigned REFILL_DEPTH  = 16;  // refills queued or in flight per reference
+
+  typedef logic [HANDLE_W-1:0] handle_t;
+
   // ===========================================================================
   // AXI4 manager
   // ===========================================================================
@@ -278,6 +288,10 @@ package vtnr_pkg;
     logic [NUM_REFS-1:0][SAD_W-1:0]  sad;
     logic [NUM_REFS-1:0]             failed;  // excluded by a failed search read, sticky in the frame
     logic [NUM_REFS-1:0]             keep;  // set by the confidence unit
+    logic                            coarse_lost;  // the block's own band lines read a failed burst
+    logic                            v1_lost;  // coarse_lost, or the block's own fine window read one
+    logic [NUM_REFS-1:0]             posted;  // a window of the reference is held in its cache
+    handle_t [NUM_REFS-1:0]          handle;  // window table entry of each posted window
   } desc_t;
 
   // two horizontally adjacent pixels and their candidates
@@ -367,7 +381,8 @@ package vtnr_pkg;
   // Tile cache
   // ===========================================================================
 
-  // window post, a prefetch hint in pixels of the reference frame
+  // window post: a rectangle of the reference frame, clamped into the frame
+  // by the cache, answered with a handle
   typedef struct packed {
     logic [CTX_W-1:0]          ctx;
     logic signed [DIM_W+1:0]   x0;
@@ -376,8 +391,10 @@ package vtnr_pkg;
     logic [5:0]                height;  // lines, up to 48
   } cache_post_t;
 
-  // one window line: SEG_PIXELS pixels from (x, y), clamped into the frame
+  // one window line: SEG_PIXELS pixels from (x, y), clamped into the frame,
+  // read through the handle of a posted window
   typedef struct packed {
+    handle_t                   handle;
     logic [CTX_W-1:0]          ctx;
     logic signed [DIM_W+1:0]   x;
     logic signed [DIM_W+1:0]   y;

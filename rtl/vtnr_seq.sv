@@ -65,7 +65,11 @@ module vtnr_seq
 
     // shared state
     output ctx_t         [  NUM_CTX-1:0] o_ctx_table,
-    output slot_commit_t [NUM_SLOTS-1:0] o_slot_commit
+    output slot_commit_t [NUM_SLOTS-1:0] o_slot_commit,
+
+    // slot allocated for writing, its cached tiles are stale
+    output logic              o_slot_alloc_valid,
+    output logic [SLOT_W-1:0] o_slot_alloc
 );
 
   // ===========================================================================
@@ -122,6 +126,8 @@ module vtnr_seq
   logic       [   FRAME_W-1:0]                frame_count_r;
   logic       [     CTX_W-1:0]                next_tag;
   logic       [    SLOT_W-1:0]                next_slot_r;
+  logic                                       alloc_valid_r;
+  logic       [    SLOT_W-1:0]                alloc_slot_r;
   logic       [           1:0]                started_r;
   logic                                       frame_open_r;
   logic                                       grant;
@@ -308,9 +314,13 @@ module vtnr_seq
       frame_open_r  <= 1'b0;
       sof_grant_r   <= 1'b0;
       sof_ctx_r     <= '0;
+      alloc_valid_r <= 1'b0;
+      alloc_slot_r  <= '0;
     end else begin
-      sof_grant_r <= grant;
+      sof_grant_r   <= grant;
+      alloc_valid_r <= grant;
       if (grant) begin
+        alloc_slot_r  <= next_slot_r;
         frame_count_r <= frame_count_r + 1'b1;
         next_slot_r   <= (next_slot_r == SLOT_W'(NUM_SLOTS - 1)) ? '0 : next_slot_r + 1'b1;
         started_r     <= (started_r == 2'd2) ? started_r : started_r + 1'b1;
@@ -324,7 +334,9 @@ module vtnr_seq
     end
   end
 
-  assign o_sof_grant   = sof_grant_r;
+  assign o_sof_grant        = sof_grant_r;
+  assign o_slot_alloc_valid = alloc_valid_r;
+  assign o_slot_alloc       = alloc_slot_r;
   assign o_sof_ctx     = sof_ctx_r;
   assign o_frame_count = frame_count_r;
   assign o_active      = active_r;

@@ -102,6 +102,8 @@ module vtnr_top
 
   ctx_t         [NUM_CTX-1:0]   ctx_table;
   slot_commit_t [NUM_SLOTS-1:0] slot_commit;
+  logic                         slot_alloc_valid;
+  logic         [SLOT_W-1:0]    slot_alloc;
 
   // input stage
   logic                         sof_req;
@@ -172,12 +174,13 @@ module vtnr_top
   logic    [WORD_W-1:0]         lb_rsp_data;
 
   // tile cache
-  logic        [NUM_REFS-1:0]   est_post_valid;
-  logic        [NUM_REFS-1:0]   est_post_ready;
-  cache_post_t [NUM_REFS-1:0]   est_post;
-  logic        [NUM_REFS-1:0]   warp_post_valid;
-  logic        [NUM_REFS-1:0]   warp_post_ready;
-  cache_post_t [NUM_REFS-1:0]   warp_post;
+  logic        [NUM_REFS-1:0]   post_valid;
+  logic        [NUM_REFS-1:0]   post_ready;
+  cache_post_t [NUM_REFS-1:0]   post;
+  handle_t     [NUM_REFS-1:0]   post_handle;
+  logic        [NUM_REFS-1:0]   release_valid;
+  logic        [NUM_REFS-1:0]   release_ready;
+  handle_t     [NUM_REFS-1:0]   release_handle;
   logic        [NUM_REFS-1:0]   est_req_valid;
   logic        [NUM_REFS-1:0]   est_req_ready;
   cache_req_t  [NUM_REFS-1:0]   est_req;
@@ -299,7 +302,9 @@ module vtnr_top
     .i_wr_ack_valid       (wr_ack_valid),
     .i_wr_ack             (wr_ack),
     .o_ctx_table          (ctx_table),
-    .o_slot_commit        (slot_commit)
+    .o_slot_commit        (slot_commit),
+    .o_slot_alloc_valid   (slot_alloc_valid),
+    .o_slot_alloc         (slot_alloc)
   );
 
   // ===========================================================================
@@ -452,12 +457,12 @@ module vtnr_top
     .i_rst_n           (i_rst_n),
     .i_ctx_table       (ctx_table),
     .i_slot_commit     (slot_commit),
-    .i_est_post_valid  (est_post_valid),
-    .o_est_post_ready  (est_post_ready),
-    .i_est_post        (est_post),
-    .i_warp_post_valid (warp_post_valid),
-    .o_warp_post_ready (warp_post_ready),
-    .i_warp_post       (warp_post),
+    .i_slot_alloc_valid(slot_alloc_valid),
+    .i_slot_alloc      (slot_alloc),
+    .i_post_valid      (post_valid),
+    .o_post_ready      (post_ready),
+    .i_post            (post),
+    .o_post_handle     (post_handle),
     .i_est_req_valid   (est_req_valid),
     .o_est_req_ready   (est_req_ready),
     .i_est_req         (est_req),
@@ -468,6 +473,9 @@ module vtnr_top
     .i_warp_req        (warp_req),
     .o_warp_rsp_valid  (warp_rsp_valid),
     .o_warp_rsp        (warp_rsp),
+    .i_release_valid   (release_valid),
+    .o_release_ready   (release_ready),
+    .i_release_handle  (release_handle),
     .o_rd_req_valid    (rd_req_valid[RD_REF0+:NUM_REFS]),
     .i_rd_req_ready    (rd_req_ready[RD_REF0+:NUM_REFS]),
     .o_rd_req          (rd_req[RD_REF0+:NUM_REFS]),
@@ -494,9 +502,10 @@ module vtnr_top
     .o_desc_valid   (coarse_valid),
     .i_desc_ready   (coarse_ready),
     .o_desc         (coarse_desc),
-    .o_post_valid   (est_post_valid[0]),
-    .i_post_ready   (est_post_ready[0]),
-    .o_post         (est_post[0]),
+    .o_post_valid   (post_valid[0]),
+    .i_post_ready   (post_ready[0]),
+    .o_post         (post[0]),
+    .i_post_handle  (post_handle[0]),
     .o_rd_req_valid (rd_req_valid[RD_DEC]),
     .i_rd_req_ready (rd_req_ready[RD_DEC]),
     .o_rd_req       (rd_req[RD_DEC]),
@@ -546,9 +555,10 @@ module vtnr_top
     .i_rd_data         (rd_data),
     .i_rd_last         (rd_last),
     .i_rd_err          (rd_err),
-    .o_post_valid      (est_post_valid[NUM_REFS-1:1]),
-    .i_post_ready      (est_post_ready[NUM_REFS-1:1]),
-    .o_post            (est_post[NUM_REFS-1:1]),
+    .o_post_valid      (post_valid[NUM_REFS-1:1]),
+    .i_post_ready      (post_ready[NUM_REFS-1:1]),
+    .o_post            (post[NUM_REFS-1:1]),
+    .i_post_handle     (post_handle[NUM_REFS-1:1]),
     .o_lb_req_valid    (lb_req_valid[LB_COMP_RD]),
     .i_lb_req_ready    (lb_req_ready[LB_COMP_RD]),
     .o_lb_req          (lb_req[LB_COMP_RD]),
@@ -622,14 +632,14 @@ module vtnr_top
     .i_desc_valid      (conf_valid),
     .o_desc_ready      (conf_ready),
     .i_desc            (conf_desc),
-    .o_post_valid      (warp_post_valid),
-    .i_post_ready      (warp_post_ready),
-    .o_post            (warp_post),
     .o_cache_req_valid (warp_req_valid),
     .i_cache_req_ready (warp_req_ready),
     .o_cache_req       (warp_req),
     .i_cache_rsp_valid (warp_rsp_valid),
     .i_cache_rsp       (warp_rsp),
+    .o_release_valid   (release_valid),
+    .i_release_ready   (release_ready),
+    .o_release_handle  (release_handle),
     .o_lb_req_valid    (lb_req_valid[LB_WARP_RD]),
     .i_lb_req_ready    (lb_req_ready[LB_WARP_RD]),
     .o_lb_req          (lb_req[LB_WARP_RD]),
