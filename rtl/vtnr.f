@@ -26,14 +26,18 @@ rtl/vtnr_linebuf.sv
 rtl/vtnr_writeout.sv
 rtl/vtnr_field_join.sv
 rtl/vtnr_field_writer.sv
+rtl/vtnr_cache_pkg.sv
 rtl/vtnr_cache_port.sv
 rtl/vtnr_cache_post.sv
+rtl/vtnr_cache_slots.sv
+rtl/vtnr_cache_fill.sv
 rtl/vtnr_ref_cache.sv
 rtl/vtnr_cache.sv
 rtl/vtnr_sad_array.sv
 rtl/vtnr_coarse_cur.sv
 rtl/vtnr_coarse_band.sv
 rtl/vtnr_coarse_search.sv
+rtl/vtnr_coarse_result.sv
 rtl/vtnr_coarse.sv
 rtl/vtnr_fine_pkg.sv
 rtl/vtnr_fine_load.sv

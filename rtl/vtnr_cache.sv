@@ -11,15 +11,15 @@ module vtnr_cache
     input ctx_t         [  NUM_CTX-1:0] i_ctx_table,
     input slot_commit_t [NUM_SLOTS-1:0] i_slot_commit,
 
-    // window posts from the estimators
-    input  logic        [NUM_REFS-1:0] i_est_post_valid,
-    output logic        [NUM_REFS-1:0] o_est_post_ready,
-    input  cache_post_t [NUM_REFS-1:0] i_est_post,
+    // slot allocated for writing, invalidates its tiles
+    input logic              i_slot_alloc_valid,
+    input logic [SLOT_W-1:0] i_slot_alloc,
 
-    // window posts from the warp
-    input  logic        [NUM_REFS-1:0] i_warp_post_valid,
-    output logic        [NUM_REFS-1:0] o_warp_post_ready,
-    input  cache_post_t [NUM_REFS-1:0] i_warp_post,
+    // window posts: coarse estimator on 0, composer on 1 to 3
+    input  logic        [NUM_REFS-1:0] i_post_valid,
+    output logic        [NUM_REFS-1:0] o_post_ready,
+    input  cache_post_t [NUM_REFS-1:0] i_post,
+    output handle_t     [NUM_REFS-1:0] o_post_handle,
 
     // estimator reads: fine estimator on reference 0, composer on 1 to 3
     input  logic       [NUM_REFS-1:0] i_est_req_valid,
@@ -34,6 +34,11 @@ module vtnr_cache
     input  cache_req_t [NUM_REFS-1:0] i_warp_req,
     output logic       [NUM_REFS-1:0] o_warp_rsp_valid,
     output cache_rsp_t [NUM_REFS-1:0] o_warp_rsp,
+
+    // handle releases from the warp, oldest first
+    input  logic    [NUM_REFS-1:0] i_release_valid,
+    output logic    [NUM_REFS-1:0] o_release_ready,
+    input  handle_t [NUM_REFS-1:0] i_release_handle,
 
     // DMA read requesters 0 to 3
     output logic        [NUM_REFS-1:0] o_rd_req_valid,
@@ -78,25 +83,31 @@ module vtnr_cache
     vtnr_ref_cache #(
         .REF(r)
     ) u_ref_cache (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_ctx_table   (i_ctx_table),
-        .i_slot_commit (i_slot_commit),
-        .i_post_valid  ({i_warp_post_valid[r], i_est_post_valid[r]}),
-        .o_post_ready  ({o_warp_post_ready[r], o_est_post_ready[r]}),
-        .i_post        ({i_warp_post[r], i_est_post[r]}),
-        .i_req_valid   ({i_warp_req_valid[r], i_est_req_valid[r]}),
-        .o_req_ready   ({o_warp_req_ready[r], o_est_req_ready[r]}),
-        .i_req         ({i_warp_req[r], i_est_req[r]}),
-        .o_rsp_valid   ({o_warp_rsp_valid[r], o_est_rsp_valid[r]}),
-        .o_rsp         ({o_warp_rsp[r], o_est_rsp[r]}),
-        .o_rd_req_valid(o_rd_req_valid[r]),
-        .i_rd_req_ready(i_rd_req_ready[r]),
-        .o_rd_req      (o_rd_req[r]),
-        .i_rd_valid    (rd_valid_r[r]),
-        .i_rd_data     (rd_data_r),
-        .i_rd_last     (rd_last_r),
-        .i_rd_err      (rd_err_r)
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_ctx_table       (i_ctx_table),
+        .i_slot_commit     (i_slot_commit),
+        .i_slot_alloc_valid(i_slot_alloc_valid),
+        .i_slot_alloc      (i_slot_alloc),
+        .i_post_valid      (i_post_valid[r]),
+        .o_post_ready      (o_post_ready[r]),
+        .i_post            (i_post[r]),
+        .o_post_handle     (o_post_handle[r]),
+        .i_req_valid       ({i_warp_req_valid[r], i_est_req_valid[r]}),
+        .o_req_ready       ({o_warp_req_ready[r], o_est_req_ready[r]}),
+        .i_req             ({i_warp_req[r], i_est_req[r]}),
+        .o_rsp_valid       ({o_warp_rsp_valid[r], o_est_rsp_valid[r]}),
+        .o_rsp             ({o_warp_rsp[r], o_est_rsp[r]}),
+        .i_release_valid   (i_release_valid[r]),
+        .o_release_ready   (o_release_ready[r]),
+        .i_release_handle  (i_release_handle[r]),
+        .o_rd_req_valid    (o_rd_req_valid[r]),
+        .i_rd_req_ready    (i_rd_req_ready[r]),
+        .o_rd_req          (o_rd_req[r]),
+        .i_rd_valid        (rd_valid_r[r]),
+        .i_rd_data         (rd_data_r),
+        .i_rd_last         (rd_last_r),
+        .i_rd_err          (rd_err_r)
     );
   end
 

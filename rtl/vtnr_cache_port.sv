@@ -4,9 +4,14 @@
 
 module vtnr_cache_port
   import vtnr_pkg::*;
+  import vtnr_cache_pkg::*;
 #(
-    parameter int unsigned REF = 0,
-    localparam int unsigned TILE_ROW_W = $clog2(MAX_HEIGHT / TILE_LINES)
+    parameter  int unsigned REF          = 0,
+    parameter  int unsigned TILES        = CACHE_TILES,
+    parameter  int unsigned HANDLES      = NUM_HANDLES,
+    localparam int unsigned BANK_SLOTS   = TILES / CACHE_BANKS,
+    localparam int unsigned INDEX_W      = $clog2(BANK_SLOTS),
+    localparam int unsigned HANDLE_IDX_W = $clog2(HANDLES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,27 +23,32 @@ module vtnr_cache_port
     output logic       o_req_ready,
     input  cache_req_t i_req,
 
-    // lookup stage, one tile per bank
-    output logic                               o_look_valid,
-    output logic [     CTX_W-1:0]              o_look_ctx,
-    output logic [    SLOT_W-1:0]              o_look_slot,
-    output logic [TILE_ROW_W-1:0]              o_look_tile_row,
-    output logic [      BY_W-1:0]              o_look_block_row,
-    output logic [           1:0][STRIP_W-1:0] o_look_strip,
-    output logic [           1:0]              o_look_need,
-    output logic [           2:0]              o_look_line,
-    input  logic                               i_grant,
-    input  logic [           1:0]              i_tile_poison,
-    input  logic [           1:0][ WORD_W-1:0] i_bank_rdata,
+    // window lookup
+    output logic    [HANDLE_IDX_W-1:0]                              o_look_handle,
+    input  logic                                                    i_look_walked,
+    input  window_t                                                 i_look_window,
+    input  logic    [    WIN_ROWS-1:0][WIN_STRIPS-1:0][INDEX_W-1:0] i_look_index,
+
+    // bank read, one tile per bank
+    output logic                                       o_read_valid,
+    output logic        [CACHE_BANKS-1:0]              o_read_need,
+    output logic        [CACHE_BANKS-1:0][INDEX_W-1:0] o_read_index,
+    output logic        [     LINE_W-1:0]              o_read_line,
+    input  tile_state_e [CACHE_BANKS-1:0]              i_tile_state,
+    input  logic        [CACHE_BANKS-1:0]              i_tile_poison,
+    input  logic                                       i_grant,
+    input  logic        [CACHE_BANKS-1:0][ WORD_W-1:0] i_bank_rdata,
 
     output logic       o_rsp_valid,
     output cache_rsp_t o_rsp
 );
 
+  localparam int unsigned BANKS = CACHE_BANKS;
   localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned IDX_W = 5;
   localparam int unsigned OFF_W = 7;
   localparam int unsigned LIM_W = 6;
+  localparam int unsigned STRIP_SEL = 2 ** WIN_STRIP_W;
 
   typedef logic signed [POS_W-1:0] pos_t;
 
@@ -49,11 +59,7 @@ module vtnr_cache_port
   logic             head_valid;
   logic             head_pop;
   cache_req_t       head;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // flow control uses the ready output
   logic       [1:0] head_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   vtnr_fifo #(
       .WIDTH($bits(cache_req_t)),
@@ -71,7 +77,7 @@ module vtnr_cache_port
   );
 
   // ===========================================================================
-  // Clamping and tile selection
+  // Clamp stage
   // ===========================================================================
 
   function automatic logic [DIM_W-1:0] clamp_pos(input pos_t value, input pos_t limit);
@@ -89,7 +95,6 @@ module vtnr_cache_port
   logic                         head_ctx_valid;
   logic                         head_ref_avail;
   logic                         head_block16;
-  logic        [    SLOT_W-1:0] head_slot;
   pos_t                         x_max;
   pos_t                         y_max;
   logic        [     DIM_W-1:0] x_lo;
@@ -103,12 +108,10 @@ module vtnr_cache_port
   logic signed [     OFF_W-1:0] offset_sat;
   logic        [     LIM_W-1:0] limit_sat;
   logic        [TILE_ROW_W-1:0] tile_row;
-  logic        [      BY_W-1:0] block_row;
 
   assign head_ctx_valid = i_ctx_table[head.ctx].valid;
   assign head_ref_avail = i_ctx_table[head.ctx].ref_avail[REF];
   assign head_block16   = i_ctx_table[head.ctx].cfg.block16;
-  assign head_slot      = i_ctx_table[head.ctx].ref_slot[REF];
   assign x_max          = pos_t'(i_ctx_table[head.ctx].cfg.width) - pos_t'(1);
   assign y_max          = pos_t'(i_ctx_table[head.ctx].cfg.height) - pos_t'(1);
   assign x_lo           = clamp_pos(head.x, x_max);
@@ -120,7 +123,6 @@ module vtnr_cache_port
   assign offset_full    = head.x - strip_origin;
   assign limit_full     = x_max - strip_origin;
   assign tile_row       = TILE_ROW_W'(y_clamped >> 3);
-  assign block_row      = head_block16 ? BY_W'(tile_row >> 1) : BY_W'(tile_row);
 
   // Column offsets are saturated to a few bits because only their order
   // against 0 and the right edge matters for the 17 columns of one read.
@@ -135,61 +137,132 @@ module vtnr_cache_port
     limit_sat = (limit_full > pos_t'(47)) ? LIM_W'(47) : LIM_W'(limit_full);
   end
 
-  // ===========================================================================
-  // Lookup stage
-  // ===========================================================================
+  logic                           clamp_valid_r;
+  logic        [HANDLE_IDX_W-1:0] clamp_handle_r;
+  logic        [      SLOT_W-1:0] clamp_slot_r;
+  logic        [  TILE_ROW_W-1:0] clamp_tile_row_r;
+  logic        [        BY_W-1:0] clamp_block_row_r;
+  logic        [     STRIP_W-1:0] clamp_strip_lo_r;
+  logic        [     STRIP_W-1:0] clamp_strip_hi_r;
+  logic        [      LINE_W-1:0] clamp_line_r;
+  logic                           clamp_line_outside_r;
+  logic signed [       OFF_W-1:0] clamp_offset_r;
+  logic        [       LIM_W-1:0] clamp_limit_r;
+  logic                           clamp_move;
+  logic                           tile_valid_r;
 
-  logic                                      look_valid_r;
-  logic        [     CTX_W-1:0]              look_ctx_r;
-  logic        [    SLOT_W-1:0]              look_slot_r;
-  logic        [TILE_ROW_W-1:0]              look_tile_row_r;
-  logic        [      BY_W-1:0]              look_block_row_r;
-  logic        [           1:0][STRIP_W-1:0] look_strip_r;
-  logic        [           1:0]              look_need_r;
-  logic        [           2:0]              look_line_r;
-  logic                                      look_lo_odd_r;
-  logic                                      look_line_outside_r;
-  logic signed [     OFF_W-1:0]              look_offset_r;
-  logic        [     LIM_W-1:0]              look_limit_r;
-
-  assign head_pop = head_valid && (!look_valid_r || i_grant);
+  assign head_pop = head_valid && (!clamp_valid_r || clamp_move);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      look_valid_r <= 1'b0;
+      clamp_valid_r <= 1'b0;
     end else if (head_pop) begin
-      look_valid_r <= 1'b1;
-    end else if (i_grant) begin
-      look_valid_r <= 1'b0;
+      clamp_valid_r <= 1'b1;
+    end else if (clamp_move) begin
+      clamp_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (head_pop) begin
-      look_ctx_r          <= head.ctx;
-      look_slot_r         <= head_slot;
-      look_tile_row_r     <= tile_row;
-      look_block_row_r    <= block_row;
-      look_strip_r[0]     <= strip_lo[0] ? strip_hi : strip_lo;
-      look_strip_r[1]     <= strip_lo[0] ? strip_lo : strip_hi;
-      look_need_r[0]      <= !strip_lo[0] || (strip_hi != strip_lo);
-      look_need_r[1]      <= strip_lo[0] || (strip_hi != strip_lo);
-      look_line_r         <= y_clamped[2:0];
-      look_lo_odd_r       <= strip_lo[0];
-      look_line_outside_r <= (head.y < 0) || (head.y > y_max);
-      look_offset_r       <= offset_sat;
-      look_limit_r        <= limit_sat;
+      clamp_handle_r       <= HANDLE_IDX_W'(head.handle);
+      clamp_slot_r         <= i_ctx_table[head.ctx].ref_slot[REF];
+      clamp_tile_row_r     <= tile_row;
+      clamp_block_row_r    <= head_block16 ? BY_W'(tile_row >> 1) : BY_W'(tile_row);
+      clamp_strip_lo_r     <= strip_lo;
+      clamp_strip_hi_r     <= strip_hi;
+      clamp_line_r         <= y_clamped[LINE_W-1:0];
+      clamp_line_outside_r <= (head.y < 0) || (head.y > y_max);
+      clamp_offset_r       <= offset_sat;
+      clamp_limit_r        <= limit_sat;
     end
   end
 
-  assign o_look_valid     = look_valid_r;
-  assign o_look_ctx       = look_ctx_r;
-  assign o_look_slot      = look_slot_r;
-  assign o_look_tile_row  = look_tile_row_r;
-  assign o_look_block_row = look_block_row_r;
-  assign o_look_strip     = look_strip_r;
-  assign o_look_need      = look_need_r;
-  assign o_look_line      = look_line_r;
+  // ===========================================================================
+  // Tile stage
+  // ===========================================================================
+
+  logic [   STRIP_W-1:0]              lo_offset;
+  logic [   STRIP_W-1:0]              hi_offset;
+  logic [TILE_ROW_W-1:0]              row_offset;
+  logic                               lo_in;
+  logic                               hi_in;
+  logic                               row_in;
+  logic                               lo_bank;
+  logic [   INDEX_W-1:0]              lo_index;
+  logic [   INDEX_W-1:0]              hi_index;
+
+  logic [ STRIP_SEL-1:0][INDEX_W-1:0] row_index;
+
+  assign o_look_handle = clamp_handle_r;
+  assign clamp_move    = clamp_valid_r && i_look_walked && (!tile_valid_r || i_grant);
+
+  // Strips past the window read nothing, and their pixels carry no poison.
+  always_comb begin
+    lo_offset = clamp_strip_lo_r - i_look_window.first_strip;
+    hi_offset = clamp_strip_hi_r - i_look_window.first_strip;
+    row_offset = clamp_tile_row_r - i_look_window.first_row;
+    lo_in = lo_offset <= STRIP_W'(i_look_window.last_strip);
+    hi_in      = (clamp_strip_hi_r != clamp_strip_lo_r) &&
+                 (hi_offset <= STRIP_W'(i_look_window.last_strip));
+    row_in = row_offset <= TILE_ROW_W'(i_look_window.last_row);
+    row_index = '0;
+    for (int s = 0; s < WIN_STRIPS; s++) begin
+      row_index[s] = i_look_index[row_offset[WIN_ROW_W-1:0]][s];
+    end
+    lo_index = row_index[lo_offset[WIN_STRIP_W-1:0]];
+    hi_index = row_index[hi_offset[WIN_STRIP_W-1:0]];
+    lo_bank  = clamp_strip_lo_r[0];
+  end
+
+  logic                                  tile_line_outside_r;
+  logic                                  tile_lo_odd_r;
+  logic        [ BANKS-1:0]              tile_need_r;
+  logic        [ BANKS-1:0][INDEX_W-1:0] tile_index_r;
+  logic        [LINE_W-1:0]              tile_line_r;
+  logic        [SLOT_W-1:0]              tile_slot_r;
+  logic        [  BY_W-1:0]              tile_block_row_r;
+  logic signed [ OFF_W-1:0]              tile_offset_r;
+  logic        [ LIM_W-1:0]              tile_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tile_valid_r <= 1'b0;
+    end else if (clamp_move) begin
+      tile_valid_r <= 1'b1;
+    end else if (i_grant) begin
+      tile_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clamp_move) begin
+      tile_need_r[lo_bank]   <= lo_in;
+      tile_need_r[!lo_bank]  <= hi_in;
+      tile_index_r[lo_bank]  <= lo_index;
+      tile_index_r[!lo_bank] <= hi_index;
+      tile_lo_odd_r          <= lo_bank;
+      tile_line_r            <= clamp_line_r;
+      tile_line_outside_r    <= clamp_line_outside_r;
+      tile_slot_r            <= clamp_slot_r;
+      tile_block_row_r       <= clamp_block_row_r;
+      tile_offset_r          <= clamp_offset_r;
+      tile_limit_r           <= clamp_limit_r;
+    end
+  end
+
+  always_comb begin
+    o_read_valid = tile_valid_r;
+    for (int b = 0; b < BANKS; b++) begin
+      if (tile_need_r[b] && (i_tile_state[b] != TILE_VALID)) begin
+        o_read_valid = 1'b0;
+      end
+    end
+  end
+
+  assign o_read_need  = tile_need_r;
+  assign o_read_index = tile_index_r;
+  assign o_read_line  = tile_line_r;
 
   // per-column source index and outside flag
   logic [SEG_PIXELS-1:0][IDX_W-1:0] col_index;
@@ -198,12 +271,12 @@ module vtnr_cache_port
   always_comb begin
     for (int i = 0; i < SEG_PIXELS; i++) begin
       logic signed [OFF_W:0] column;
-      column = (OFF_W + 1)'(look_offset_r) + (OFF_W + 1)'(i);
-      col_outside[i] = (column < 0) || (column > $signed({2'b00, look_limit_r}));
+      column = (OFF_W + 1)'(tile_offset_r) + (OFF_W + 1)'(i);
+      col_outside[i] = (column < 0) || (column > $signed({2'b00, tile_limit_r}));
       if (column < 0) begin
         col_index[i] = '0;
-      end else if (column > $signed({2'b00, look_limit_r})) begin
-        col_index[i] = IDX_W'(look_limit_r);
+      end else if (column > $signed({2'b00, tile_limit_r})) begin
+        col_index[i] = IDX_W'(tile_limit_r);
       end else begin
         col_index[i] = IDX_W'(column);
       end
@@ -211,17 +284,20 @@ module vtnr_cache_port
   end
 
   // failed-slot poison is read live so that a re-read gives the same answer
-  logic       fail_poison;
-  logic [1:0] bank_poison;
+  logic             fail_poison;
+  logic [BANKS-1:0] bank_poison;
 
-  logic            look_failed;
-  logic [BY_W-1:0] look_fail_row;
+  assign fail_poison = slot_commit_of(
+      i_slot_commit, tile_slot_r
+  ).failed && (tile_block_row_r >= slot_commit_of(
+      i_slot_commit, tile_slot_r
+  ).fail_row);
 
-  assign look_failed    = slot_commit_of(i_slot_commit, look_slot_r).failed;
-  assign look_fail_row  = slot_commit_of(i_slot_commit, look_slot_r).fail_row;
-  assign fail_poison    = look_failed && (look_block_row_r >= look_fail_row);
-  assign bank_poison[0] = i_tile_poison[0] || fail_poison;
-  assign bank_poison[1] = i_tile_poison[1] || fail_poison;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_poison[b] = tile_need_r[b] && (i_tile_poison[b] || fail_poison);
+    end
+  end
 
   // ===========================================================================
   // Data select stage
@@ -247,10 +323,10 @@ module vtnr_cache_port
     if (i_grant) begin
       sel_index_r        <= col_index;
       sel_outside_r      <= col_outside;
-      sel_line_outside_r <= look_line_outside_r;
-      sel_lo_odd_r       <= look_lo_odd_r;
-      sel_poison_lo_r    <= look_lo_odd_r ? bank_poison[1] : bank_poison[0];
-      sel_poison_hi_r    <= look_lo_odd_r ? bank_poison[0] : bank_poison[1];
+      sel_line_outside_r <= tile_line_outside_r;
+      sel_lo_odd_r       <= tile_lo_odd_r;
+      sel_poison_lo_r    <= tile_lo_odd_r ? bank_poison[1] : bank_poison[0];
+      sel_poison_hi_r    <= tile_lo_odd_r ? bank_poison[0] : bank_poison[1];
     end
   end
 
@@ -311,28 +387,32 @@ module vtnr_cache_port
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> outstanding_r != '0);
-  a_outstanding_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= 3'd5);
   a_rsp_accounting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_valid_r |-> (32'(outstanding_r) ==
-                     32'(head_count) + 32'(look_valid_r) + 32'(sel_valid_r) + 1));
+    32'(outstanding_r) == 32'(head_count) + 32'(clamp_valid_r) + 32'(tile_valid_r) +
+                          32'(sel_valid_r) + 32'(rsp_valid_r));
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && !o_req_ready |=> i_req_valid && $stable(
       i_req
   ));
-  a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> look_valid_r);
+  a_grant_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_read_valid);
   a_ref_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_pop |-> head_ctx_valid && head_ref_avail);
+  a_handle_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pop |-> 32'(head.handle) < HANDLES);
   a_strips_adjacent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_pop |-> (strip_hi == strip_lo) || (strip_hi == strip_lo + 1'b1));
-  a_index_in_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grant |-> (look_need_r[0] && look_need_r[1]) || !col_index[SEG_PIXELS-1][IDX_W-1]);
+  a_line_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clamp_move |-> row_in);
+  for (genvar b = 0; b < BANKS; b++) begin : g_check
+    a_tile_present :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tile_valid_r && tile_need_r[b] |-> i_tile_state[b] != TILE_EMPTY);
+  end
 `endif
 
 endmodule

@@ -1,71 +1,37 @@
 // =============================================================================
-// vtnr_cache_post.sv : window post queue and tile walker
+// vtnr_cache_post.sv : window post intake and clamp
 // =============================================================================
 
 module vtnr_cache_post
   import vtnr_pkg::*;
+  import vtnr_cache_pkg::*;
 #(
-    parameter int unsigned REF = 0,
-    localparam int unsigned TILE_ROW_W = $clog2(MAX_HEIGHT / TILE_LINES)
+    parameter int unsigned REF = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input ctx_t [NUM_CTX-1:0] i_ctx_table,
 
-    // posts, estimator on 0 and warp on 1
-    input  logic        [1:0] i_post_valid,
-    output logic        [1:0] o_post_ready,
-    input  cache_post_t [1:0] i_post,
+    input  logic        i_post_valid,
+    output logic        o_post_ready,
+    input  cache_post_t i_post,
 
-    // one tile of the current window
-    output logic                  o_tile_valid,
-    output logic                  o_tile_source,
-    output logic [     CTX_W-1:0] o_tile_ctx,
-    output logic [    SLOT_W-1:0] o_tile_slot,
-    output logic [   STRIP_W-1:0] o_tile_strip,
-    output logic [TILE_ROW_W-1:0] o_tile_row,
-    output logic [      BY_W-1:0] o_tile_block_row,
-    input  logic                  i_tile_done
+    // window table
+    input  logic i_table_full,
+    output logic o_take,
+
+    // window walk, one per taken post and in the same order
+    output logic                 o_walk_valid,
+    input  logic                 i_walk_ready,
+    output logic    [ CTX_W-1:0] o_walk_ctx,
+    output logic    [SLOT_W-1:0] o_walk_slot,
+    output window_t              o_walk_window
 );
 
   localparam int unsigned POS_W = DIM_W + 2;
 
   typedef logic signed [POS_W-1:0] pos_t;
-
-  // ===========================================================================
-  // Post queues
-  // ===========================================================================
-
-  logic        [1:0]      head_valid;
-  logic        [1:0]      head_pop;
-  cache_post_t [1:0]      head;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // flow control uses the ready outputs
-  logic        [1:0][1:0] head_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  for (genvar s = 0; s < 2; s++) begin : g_queue
-    vtnr_fifo #(
-        .WIDTH($bits(cache_post_t)),
-        .DEPTH(2)
-    ) u_post_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_post_valid[s]),
-        .o_ready(o_post_ready[s]),
-        .i_data (i_post[s]),
-        .o_valid(head_valid[s]),
-        .i_ready(head_pop[s]),
-        .o_data (head[s]),
-        .o_count(head_count[s])
-    );
-  end
-
-  // ===========================================================================
-  // Window to tile range
-  // ===========================================================================
 
   function automatic logic [DIM_W-1:0] clamp_pos(input pos_t value, input pos_t limit);
     logic [DIM_W-1:0] clamped;
@@ -79,116 +45,154 @@ module vtnr_cache_post
     return clamped;
   endfunction
 
-  logic                    walk_valid_r;
-  logic                    take_any;
-  logic                    take_source;
-  logic                    last_source_r;
-  cache_post_t             post;
-  logic                    post_ctx_valid;
-  logic                    post_ref_avail;
-  pos_t                    x_max;
-  pos_t                    y_max;
-  logic        [DIM_W-1:0] x_first;
-  logic        [DIM_W-1:0] x_last;
-  logic        [DIM_W-1:0] y_first;
-  logic        [DIM_W-1:0] y_last;
-  logic                    post_usable;
+  // ===========================================================================
+  // Intake
+  // ===========================================================================
 
-  // alternate between the sources when both wait
-  always_comb begin
-    take_source = head_valid[1] && (!head_valid[0] || !last_source_r);
-    take_any    = !walk_valid_r && (head_valid[0] || head_valid[1]);
-    head_pop    = '0;
-    if (take_any) begin
-      head_pop[take_source] = 1'b1;
+  logic        post_valid_r;
+  cache_post_t post_r;
+  logic        clamp_valid_r;
+  logic        walk_valid_r;
+  logic        busy;
+
+  // one post at a time, from intake until the walker takes it
+  assign busy         = post_valid_r || clamp_valid_r || walk_valid_r;
+  assign o_post_ready = !busy && !i_table_full;
+  assign o_take       = i_post_valid && o_post_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (o_take) begin
+      post_r <= i_post;
     end
   end
 
-  assign post = head[take_source];
-  assign post_ctx_valid = i_ctx_table[post.ctx].valid;
-  assign post_ref_avail = i_ctx_table[post.ctx].ref_avail[REF];
-  assign x_max = pos_t'(i_ctx_table[post.ctx].cfg.width) - pos_t'(1);
-  assign y_max = pos_t'(i_ctx_table[post.ctx].cfg.height) - pos_t'(1);
-  assign x_first = clamp_pos(post.x0, x_max);
-  assign x_last = clamp_pos(post.x0 + pos_t'(post.width) - pos_t'(1), x_max);
-  assign y_first = clamp_pos(post.y0, y_max);
-  assign y_last = clamp_pos(post.y0 + pos_t'(post.height) - pos_t'(1), y_max);
-  assign post_usable = post_ctx_valid && post_ref_avail && (post.width != '0) &&
-                       (post.height != '0);
-
   // ===========================================================================
-  // Walker
+  // Clamp
   // ===========================================================================
 
-  logic [     CTX_W-1:0] walk_ctx_r;
-  logic [    SLOT_W-1:0] walk_slot_r;
-  logic                  walk_block16_r;
-  logic [   STRIP_W-1:0] strip_first_r;
-  logic [   STRIP_W-1:0] strip_last_r;
-  logic [TILE_ROW_W-1:0] row_last_r;
-  logic [   STRIP_W-1:0] strip_r;
-  logic [TILE_ROW_W-1:0] row_r;
-  logic                  walk_end;
+  logic              post_ctx_valid;
+  logic              post_ref_avail;
+  pos_t              x_max;
+  pos_t              y_max;
+  pos_t              x_end;
+  pos_t              y_end;
+  logic [ DIM_W-1:0] x_first_r;
+  logic [ DIM_W-1:0] x_last_r;
+  logic [ DIM_W-1:0] y_first_r;
+  logic [ DIM_W-1:0] y_last_r;
+  logic [ CTX_W-1:0] ctx_r;
+  logic [SLOT_W-1:0] slot_r;
 
-  assign walk_end = (strip_r == strip_last_r) && (row_r == row_last_r);
+  assign post_ctx_valid = i_ctx_table[post_r.ctx].valid;
+  assign post_ref_avail = i_ctx_table[post_r.ctx].ref_avail[REF];
+  assign x_max          = pos_t'(i_ctx_table[post_r.ctx].cfg.width) - pos_t'(1);
+  assign y_max          = pos_t'(i_ctx_table[post_r.ctx].cfg.height) - pos_t'(1);
+  assign x_end          = post_r.x0 + pos_t'(post_r.width) - pos_t'(1);
+  assign y_end          = post_r.y0 + pos_t'(post_r.height) - pos_t'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (post_valid_r) begin
+      x_first_r <= clamp_pos(post_r.x0, x_max);
+      x_last_r  <= clamp_pos(x_end, x_max);
+      y_first_r <= clamp_pos(post_r.y0, y_max);
+      y_last_r  <= clamp_pos(y_end, y_max);
+      ctx_r     <= post_r.ctx;
+      slot_r    <= i_ctx_table[post_r.ctx].ref_slot[REF];
+    end
+  end
+
+  // ===========================================================================
+  // Tile range
+  // ===========================================================================
+
+  logic    [   STRIP_W-1:0] strip_first;
+  logic    [   STRIP_W-1:0] strip_last;
+  logic    [   STRIP_W-1:0] strip_span;
+  logic    [TILE_ROW_W-1:0] row_first;
+  logic    [TILE_ROW_W-1:0] row_last;
+  logic    [TILE_ROW_W-1:0] row_span;
+  window_t                  window_r;
+  logic    [     CTX_W-1:0] walk_ctx_r;
+  logic    [    SLOT_W-1:0] walk_slot_r;
+
+  assign strip_first = STRIP_W'(x_first_r >> 4);
+  assign strip_last  = STRIP_W'(x_last_r >> 4);
+  assign row_first   = TILE_ROW_W'(y_first_r >> 3);
+  assign row_last    = TILE_ROW_W'(y_last_r >> 3);
+
+  // An empty or inverted rectangle walks its first tile only.
+  always_comb begin
+    strip_span = (strip_last > strip_first) ? strip_last - strip_first : '0;
+    row_span   = (row_last > row_first) ? row_last - row_first : '0;
+    if (strip_span > STRIP_W'(WIN_STRIPS - 1)) begin
+      strip_span = STRIP_W'(WIN_STRIPS - 1);
+    end
+    if (row_span > TILE_ROW_W'(WIN_ROWS - 1)) begin
+      row_span = TILE_ROW_W'(WIN_ROWS - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clamp_valid_r) begin
+      window_r.first_strip <= strip_first;
+      window_r.first_row   <= row_first;
+      window_r.last_strip  <= WIN_STRIP_W'(strip_span);
+      window_r.last_row    <= WIN_ROW_W'(row_span);
+      walk_ctx_r           <= ctx_r;
+      walk_slot_r          <= slot_r;
+    end
+  end
+
+  // ===========================================================================
+  // Stage valids
+  // ===========================================================================
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      post_valid_r  <= 1'b0;
+      clamp_valid_r <= 1'b0;
       walk_valid_r  <= 1'b0;
-      last_source_r <= 1'b0;
     end else begin
-      if (take_any) begin
-        walk_valid_r  <= post_usable;
-        last_source_r <= take_source;
-      end else if (walk_valid_r && i_tile_done && walk_end) begin
+      post_valid_r  <= o_take;
+      clamp_valid_r <= post_valid_r;
+      if (clamp_valid_r) begin
+        walk_valid_r <= 1'b1;
+      end else if (i_walk_ready) begin
         walk_valid_r <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (take_any) begin
-      walk_ctx_r     <= post.ctx;
-      walk_slot_r    <= i_ctx_table[post.ctx].ref_slot[REF];
-      walk_block16_r <= i_ctx_table[post.ctx].cfg.block16;
-      strip_first_r  <= STRIP_W'(x_first >> 4);
-      strip_last_r   <= STRIP_W'(x_last >> 4);
-      row_last_r     <= TILE_ROW_W'(y_last >> 3);
-      strip_r        <= STRIP_W'(x_first >> 4);
-      row_r          <= TILE_ROW_W'(y_first >> 3);
-    end else if (walk_valid_r && i_tile_done) begin
-      if (strip_r == strip_last_r) begin
-        strip_r <= strip_first_r;
-        row_r   <= row_r + 1'b1;
-      end else begin
-        strip_r <= strip_r + 1'b1;
-      end
-    end
-  end
-
-  assign o_tile_valid     = walk_valid_r;
-  assign o_tile_source    = last_source_r;
-  assign o_tile_ctx       = walk_ctx_r;
-  assign o_tile_slot      = walk_slot_r;
-  assign o_tile_strip     = strip_r;
-  assign o_tile_row       = row_r;
-  assign o_tile_block_row = walk_block16_r ? BY_W'(row_r >> 1) : BY_W'(row_r);
+  assign o_walk_valid  = walk_valid_r;
+  assign o_walk_ctx    = walk_ctx_r;
+  assign o_walk_slot   = walk_slot_r;
+  assign o_walk_window = window_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_done_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tile_done |-> walk_valid_r);
-  a_window_bounds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    walk_valid_r |-> (strip_r >= strip_first_r) && (strip_r <= strip_last_r) &&
-                     (row_r <= row_last_r));
   a_post_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_post_valid[1] && !o_post_ready[1] |=> i_post_valid[1] && $stable(
-      i_post[1]
+    i_post_valid && !o_post_ready |=> i_post_valid && $stable(
+      i_post
+  ));
+  a_post_ref :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    post_valid_r |-> post_ctx_valid && post_ref_avail);
+  a_post_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    post_valid_r |-> (post_r.width != '0) && (post_r.height != '0));
+  a_window_strips :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clamp_valid_r |-> (strip_last - strip_first) < STRIP_W'(WIN_STRIPS));
+  a_window_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    clamp_valid_r |-> (row_last - row_first) < TILE_ROW_W'(WIN_ROWS));
+  a_one_post :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {post_valid_r, clamp_valid_r, walk_valid_r}
   ));
 `endif
 
