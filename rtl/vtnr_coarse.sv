@@ -29,6 +29,7 @@ module vtnr_coarse
     output logic        o_post_valid,
     input  logic        i_post_ready,
     output cache_post_t o_post,
+    input  handle_t     i_post_handle,
 
     // decimated band of frame t-1, DMA read requester RD_DEC
     output logic                     o_rd_req_valid,
@@ -50,7 +51,6 @@ module vtnr_coarse
   localparam int unsigned POS_W = DEC_W + 2;
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned POST_DEPTH = 4;
   localparam int unsigned FINE_MARGIN = 3;
 
   typedef logic signed [POS_W-1:0] pos_t;
@@ -90,8 +90,6 @@ module vtnr_coarse
   /* verilator lint_off UNUSEDSIGNAL */
   // flow control uses the valid and ready outputs
   logic [$clog2(IN_DEPTH + 1)-1:0] in_count;
-  logic [$clog2(OUT_DEPTH + 1)-1:0] out_count;
-  logic [$clog2(POST_DEPTH + 1)-1:0] post_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vtnr_fifo #(
@@ -124,7 +122,10 @@ module vtnr_coarse
   logic                      band_start;
   logic                      band_stop;
   logic                      band_active;
+  logic                      band_held;
   logic  [        CTX_W-1:0] band_ctx;
+  logic  [       BAND_W-1:0] band_base;
+  logic                      band_low;
   logic  [        DEC_W-1:0] low_line_r;
   logic  [          DEC_W:0] lines_ready;
   logic  [DEC_BAND_ROWS-1:0] line_failed;
@@ -153,11 +154,14 @@ module vtnr_coarse
       .i_slot_commit (i_slot_commit),
       .i_start       (band_start),
       .i_start_ctx   (load_desc_r.ctx),
-      .i_stop        (band_stop),
       .o_active      (band_active),
+      .i_stop        (band_stop),
+      .o_held        (band_held),
       .o_ctx         (band_ctx),
-      .i_low_line    (low_line_r),
+      .o_base        (band_base),
       .o_lines_ready (lines_ready),
+      .i_low_valid   (band_low),
+      .i_low_line    (low_line_r),
       .o_line_failed (line_failed),
       .i_rd_en       (band_rd_en),
       .i_rd_index    (band_rd_index),
@@ -179,6 +183,7 @@ module vtnr_coarse
   typedef enum logic [2:0] {
     LOAD_IDLE,
     LOAD_PREP,
+    LOAD_PLACE,
     LOAD_WAIT,
     LOAD_READ,
     LOAD_DONE
@@ -197,11 +202,12 @@ module vtnr_coarse
       load_state_r <= LOAD_IDLE;
     end else begin
       case (load_state_r)
-        LOAD_IDLE: if (head_pop) load_state_r <= LOAD_PREP;
-        LOAD_PREP: load_state_r <= LOAD_WAIT;
-        LOAD_WAIT: if (load_ready) load_state_r <= LOAD_READ;
-        LOAD_READ: if (reads_idle) load_state_r <= LOAD_DONE;
-        default:   load_state_r <= LOAD_IDLE;
+        LOAD_IDLE:  if (head_pop) load_state_r <= LOAD_PREP;
+        LOAD_PREP:  load_state_r <= LOAD_PLACE;
+        LOAD_PLACE: load_state_r <= LOAD_WAIT;
+        LOAD_WAIT:  if (load_ready) load_state_r <= LOAD_READ;
+        LOAD_READ:  if (reads_idle) load_state_r <= LOAD_DONE;
+        default:    load_state_r <= LOAD_IDLE;
       endcase
     end
   end
@@ -216,10 +222,16 @@ module vtnr_coarse
   // Block geometry
   // ===========================================================================
 
+  // Support samples and context values are registered first, and the band
+  // window is placed from them in the next cycle.
   logic                                    has_ref_r;
   logic                                    block16_r;
   logic [            2:0]                  steps_r;
+  pos_t                                    dec_width_max_r;
   pos_t                                    dec_height_max_r;
+  pos_t                                    row_first_r;
+  pos_t [            3:0]                  support_x_r;
+  pos_t [            3:0]                  support_y_r;
   logic [            3:0][DEC_GROUP_W-1:0] group_r;
   logic [            3:0][            1:0] column_offset_r;
   logic [            3:0][            1:0] row_offset_r;
@@ -235,6 +247,8 @@ module vtnr_coarse
   logic                                    band_two_r;
   logic [     WINDOW-1:0][      SEL_W-1:0] band_select_r;
   logic [     SLOT_W-1:0]                  ref_slot_r;
+  logic [    RANGE_W-1:0]                  range_r;
+  logic [            7:0]                  penalty_r;
 
   always_ff @(posedge i_clk) begin
     logic [2:0] steps;
@@ -242,70 +256,66 @@ module vtnr_coarse
     pos_t       height_max;
     pos_t       x_base;
     pos_t       y_base;
-    pos_t       row_first;
-    pos_t [3:0] x;
-    pos_t [3:0] y;
-    pos_t       band_x_first;
-    pos_t       band_x_last;
-    pos_t       column;
     if (load_state_r == LOAD_PREP) begin
       steps      = 3'((32'(i_ctx_table[load_desc_r.ctx].cfg.search_range) + 3) >> 2);
       width_max  = pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_width) - pos_t'(1);
       height_max = pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_height) - pos_t'(1);
       if (i_ctx_table[load_desc_r.ctx].cfg.block16) begin
-        x_base    = pos_t'({load_desc_r.bx, 2'b00});
-        y_base    = pos_t'({load_desc_r.by, 2'b00});
-        row_first = y_base;
+        x_base = pos_t'({load_desc_r.bx, 2'b00});
+        y_base = pos_t'({load_desc_r.by, 2'b00});
+        row_first_r <= y_base;
       end else begin
-        x_base    = pos_t'({load_desc_r.bx, 1'b0}) - pos_t'(1);
-        y_base    = pos_t'({load_desc_r.by, 1'b0}) - pos_t'(2);
-        row_first = pos_t'({load_desc_r.by, 1'b0});
+        x_base = pos_t'({load_desc_r.bx, 1'b0}) - pos_t'(1);
+        y_base = pos_t'({load_desc_r.by, 1'b0}) - pos_t'(2);
+        row_first_r <= pos_t'({load_desc_r.by, 1'b0});
       end
       for (int k = 0; k < 4; k++) begin
-        x[k] = clamp(x_base + pos_t'(k), width_max);
-        y[k] = clamp(y_base + pos_t'(k), height_max);
-        column_offset_r[k] <= 2'(x[k] - x[0]);
-        row_offset_r[k]    <= 2'(y[k] - y[0]);
-        group_r[k]         <= load_desc_r.dec_group + DEC_GROUP_W'(y[k] - row_first);
-        cur_select_r[k]    <= SEL_W'(x[k] - {x[0][POS_W-1:4], 4'b0000});
+        support_x_r[k] <= clamp(x_base + pos_t'(k), width_max);
+        support_y_r[k] <= clamp(y_base + pos_t'(k), height_max);
       end
-      cur_beat_first_r  <= LINE_BEAT_W'(x[0] >> 4);
-      cur_beat_second_r <= LINE_BEAT_W'(x[3] >> 4);
-      cur_two_r         <= (x[0] >> 4) != (x[3] >> 4);
 
-      band_x_first = clamp(x[0] - pos_t'(steps), width_max);
-      band_x_last  = clamp(x[3] + pos_t'(steps), width_max);
-      for (int k = 0; k < WINDOW; k++) begin
-        column = clamp(x[0] - pos_t'(steps) + pos_t'(k), width_max);
-        band_select_r[k] <= SEL_W'(column - {band_x_first[POS_W-1:4], 4'b0000});
-      end
-      band_beat_first_r  <= LINE_BEAT_W'(band_x_first >> 4);
-      band_beat_second_r <= LINE_BEAT_W'(band_x_last >> 4);
-      band_two_r         <= (band_x_first >> 4) != (band_x_last >> 4);
-      band_first_r       <= y[0] - pos_t'(steps);
-      band_last_row_r    <= ROW_W'(y[3] - y[0]) + ROW_W'({steps, 1'b0});
-      band_last_line_r   <= DEC_W'(clamp(y[3] + pos_t'(steps), height_max));
-
-      has_ref_r          <= i_ctx_table[load_desc_r.ctx].ref_avail[0];
-      block16_r          <= i_ctx_table[load_desc_r.ctx].cfg.block16;
-      steps_r            <= steps;
-      dec_height_max_r   <= height_max;
-      ref_slot_r         <= i_ctx_table[load_desc_r.ctx].ref_slot[0];
+      has_ref_r        <= i_ctx_table[load_desc_r.ctx].ref_avail[0];
+      block16_r        <= i_ctx_table[load_desc_r.ctx].cfg.block16;
+      steps_r          <= steps;
+      dec_width_max_r  <= width_max;
+      dec_height_max_r <= height_max;
+      ref_slot_r       <= i_ctx_table[load_desc_r.ctx].ref_slot[0];
+      range_r          <= i_ctx_table[load_desc_r.ctx].cfg.search_range;
+      penalty_r        <= i_ctx_table[load_desc_r.ctx].cfg.penalty;
     end
   end
 
-  // Lines below the block's first window line are released to the band.
   always_ff @(posedge i_clk) begin
-    pos_t first_line;
-    if (!i_rst_n) begin
-      low_line_r <= '0;
-    end else if (load_state_r == LOAD_PREP && i_ctx_table[load_desc_r.ctx].ref_avail[0]) begin
-      first_line = (i_ctx_table[load_desc_r.ctx].cfg.block16 ? pos_t'({load_desc_r.by, 2'b00}) :
-                                             pos_t'({load_desc_r.by, 1'b0}) - pos_t'(2)) -
-                   pos_t'((32'(i_ctx_table[load_desc_r.ctx].cfg.search_range) + 3) >> 2);
-      low_line_r <= DEC_W'(clamp(
-          first_line, pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_height) - pos_t'(1)
-      ));
+    pos_t x_first;
+    pos_t x_last;
+    pos_t column;
+    pos_t line_first;
+    if (load_state_r == LOAD_PLACE) begin
+      for (int k = 0; k < 4; k++) begin
+        column_offset_r[k] <= 2'(support_x_r[k] - support_x_r[0]);
+        row_offset_r[k]    <= 2'(support_y_r[k] - support_y_r[0]);
+        group_r[k]         <= load_desc_r.dec_group + DEC_GROUP_W'(support_y_r[k] - row_first_r);
+        cur_select_r[k]    <= SEL_W'(support_x_r[k] - {support_x_r[0][POS_W-1:4], 4'b0000});
+      end
+      cur_beat_first_r  <= LINE_BEAT_W'(support_x_r[0] >> 4);
+      cur_beat_second_r <= LINE_BEAT_W'(support_x_r[3] >> 4);
+      cur_two_r         <= (support_x_r[0] >> 4) != (support_x_r[3] >> 4);
+
+      x_first = clamp(support_x_r[0] - pos_t'(steps_r), dec_width_max_r);
+      x_last  = clamp(support_x_r[3] + pos_t'(steps_r), dec_width_max_r);
+      for (int k = 0; k < WINDOW; k++) begin
+        column = clamp(support_x_r[0] - pos_t'(steps_r) + pos_t'(k), dec_width_max_r);
+        band_select_r[k] <= SEL_W'(column - {x_first[POS_W-1:4], 4'b0000});
+      end
+      band_beat_first_r  <= LINE_BEAT_W'(x_first >> 4);
+      band_beat_second_r <= LINE_BEAT_W'(x_last >> 4);
+      band_two_r         <= (x_first >> 4) != (x_last >> 4);
+
+      line_first = support_y_r[0] - pos_t'(steps_r);
+      band_first_r     <= line_first;
+      band_last_row_r  <= ROW_W'(support_y_r[3] - support_y_r[0]) + ROW_W'({steps_r, 1'b0});
+      band_last_line_r <= DEC_W'(clamp(support_y_r[3] + pos_t'(steps_r), dec_height_max_r));
+      low_line_r       <= DEC_W'(clamp(line_first, dec_height_max_r));
     end
   end
 
@@ -323,7 +333,7 @@ module vtnr_coarse
     end
   end
 
-  assign band_ready = band_active && (band_ctx == load_desc_r.ctx) &&
+  assign band_ready = band_held && (band_ctx == load_desc_r.ctx) &&
                       ((DEC_W + 1)'(band_last_line_r) < lines_ready);
   assign load_ready = groups_present && (!has_ref_r || band_ready);
   assign band_start = (load_state_r == LOAD_WAIT) && has_ref_r && !band_active;
@@ -335,6 +345,7 @@ module vtnr_coarse
 
   logic              band_busy_r;
   logic [ ROW_W-1:0] band_row_r;
+  pos_t              band_line_r;
   logic              band_half_r;
   logic              band_row_end;
   pos_t              band_line;
@@ -347,10 +358,11 @@ module vtnr_coarse
   logic              line_bad;
   logic [  BY_W-1:0] line_row;
 
-  assign band_line = clamp(band_first_r + pos_t'(band_row_r), dec_height_max_r);
+  assign band_low = (load_state_r == LOAD_WAIT) && load_ready && has_ref_r;
+  assign band_line = clamp(band_line_r, dec_height_max_r);
   assign band_row_end = !band_two_r || band_half_r;
   assign band_rd_en = band_busy_r;
-  assign band_rd_index = BAND_W'(band_line);
+  assign band_rd_index = band_base + BAND_W'(band_line);
   assign band_rd_beat = band_half_r ? band_beat_second_r : band_beat_first_r;
 
   // A line is failed by a failed burst, or by a failed write of its own
@@ -377,12 +389,14 @@ module vtnr_coarse
   always_ff @(posedge i_clk) begin
     if (load_state_r == LOAD_WAIT) begin
       band_row_r      <= '0;
+      band_line_r     <= band_first_r;
       band_half_r     <= 1'b0;
       window_failed_r <= 1'b0;
     end else if (band_busy_r) begin
       band_half_r <= !band_row_end;
       if (band_row_end) begin
-        band_row_r <= band_row_r + 1'b1;
+        band_row_r  <= band_row_r + 1'b1;
+        band_line_r <= band_line_r + pos_t'(1);
       end
       if (!band_half_r) begin
         window_failed_r <= window_failed_r || line_bad;
@@ -515,19 +529,23 @@ module vtnr_coarse
   // Search stage
   // ===========================================================================
 
-  desc_t       search_desc_r;
-  logic        search_valid_r;
-  logic        search_ref_r;
-  logic        search_failed_r;
-  logic        search_done_r;
-  logic        search_start;
-  logic        search_busy;
-  logic        search_done;
-  step_t       best_x;
-  step_t       best_y;
-  step_t       left_x_r;
-  step_t       left_y_r;
-  logic        result_push;
+  desc_t            search_desc_r;
+  logic             search_valid_r;
+  logic             search_ref_r;
+  logic             search_lost_r;
+  logic             search_done_r;
+  logic             search_start;
+  logic             search_busy;
+  logic             search_done;
+  step_t            best_x;
+  step_t            best_y;
+  step_t            left_x_r;
+  step_t            left_y_r;
+  pixel_pos_t       search_range_r;
+  logic       [5:0] search_size_r;
+  pixel_pos_t       search_block_x_r;
+  pixel_pos_t       search_block_y_r;
+  logic             result_move;
 
   assign transfer     = buffer_full_r && !search_valid_r;
   assign search_start = transfer && has_ref_r;
@@ -543,7 +561,7 @@ module vtnr_coarse
       .i_steps        (steps_r),
       .i_left_x       ((load_desc_r.bx == '0) ? step_t'(0) : left_x_r),
       .i_left_y       ((load_desc_r.bx == '0) ? step_t'(0) : left_y_r),
-      .i_penalty      (i_ctx_table[load_desc_r.ctx].cfg.penalty),
+      .i_penalty      (penalty_r),
       .o_busy         (search_busy),
       .o_done         (search_done),
       .o_best_x       (best_x),
@@ -562,7 +580,7 @@ module vtnr_coarse
         if (search_done) begin
           search_done_r <= 1'b1;
         end
-        if (result_push) begin
+        if (result_move) begin
           search_valid_r <= 1'b0;
         end
       end
@@ -571,9 +589,15 @@ module vtnr_coarse
 
   always_ff @(posedge i_clk) begin
     if (transfer) begin
-      search_desc_r   <= load_desc_r;
-      search_ref_r    <= has_ref_r;
-      search_failed_r <= has_ref_r && window_failed_r;
+      search_desc_r <= load_desc_r;
+      search_ref_r <= has_ref_r;
+      search_lost_r <= has_ref_r && window_failed_r;
+      search_range_r <= pixel_pos_t'(range_r);
+      search_size_r <= 6'(block_pixels(block16_r) + DIM_W'(2 * FINE_MARGIN));
+      search_block_x_r <= block16_r ? pixel_pos_t'({load_desc_r.bx, 4'b0000}) :
+                                      pixel_pos_t'({load_desc_r.bx, 3'b000});
+      search_block_y_r <= block16_r ? pixel_pos_t'({load_desc_r.by, 4'b0000}) :
+                                      pixel_pos_t'({load_desc_r.by, 3'b000});
     end
   end
 
@@ -581,113 +605,43 @@ module vtnr_coarse
   // Result
   // ===========================================================================
 
-  logic                      out_ready;
-  logic                      post_ready;
-  logic                      post_push;
-  logic                      first_block;
-  logic        [NUM_CTX-1:0] sticky_r;
-  logic                      block_failed;
-  desc_t                     result;
-  cache_post_t               post;
-  pixel_pos_t                center_x;
-  pixel_pos_t                center_y;
-  pixel_pos_t                range;
+  vtnr_coarse_result #(
+      .OUT_DEPTH  (OUT_DEPTH),
+      .FINE_MARGIN(FINE_MARGIN)
+  ) u_result (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_search_valid  (search_valid_r),
+      .i_search_done   (search_done_r),
+      .i_search_desc   (search_desc_r),
+      .i_search_ref    (search_ref_r),
+      .i_search_lost   (search_lost_r),
+      .i_search_range  (search_range_r),
+      .i_search_size   (search_size_r),
+      .i_search_block_x(search_block_x_r),
+      .i_search_block_y(search_block_y_r),
+      .i_best_x        (best_x),
+      .i_best_y        (best_y),
+      .o_move          (result_move),
+      .o_desc_valid    (o_desc_valid),
+      .i_desc_ready    (i_desc_ready),
+      .o_desc          (o_desc),
+      .o_post_valid    (o_post_valid),
+      .i_post_ready    (i_post_ready),
+      .o_post          (o_post),
+      .i_post_handle   (i_post_handle)
+  );
 
-  assign result_push  = search_valid_r && search_done_r && out_ready;
-  assign first_block  = (search_desc_r.bx == '0) && (search_desc_r.by == '0);
-  assign block_failed = (!first_block && sticky_r[search_desc_r.ctx]) || search_failed_r;
-
-  always_comb begin
-    result           = search_desc_r;
-    result.coarse    = '0;
-    result.failed[0] = search_desc_r.failed[0] || block_failed;
-    if (search_ref_r) begin
-      result.coarse.x = vec_comp_t'(best_x);
-      result.coarse.y = vec_comp_t'(best_y);
-    end
-  end
-
-  // Fine-search centre in full pixels, clamp(4 x coarse, -R, R)
-  always_comb begin
-    pixel_pos_t block_x;
-    pixel_pos_t block_y;
-    range    = pixel_pos_t'(i_ctx_table[search_desc_r.ctx].cfg.search_range);
-    center_x = pixel_pos_t'(best_x) <<< 2;
-    center_y = pixel_pos_t'(best_y) <<< 2;
-    if (center_x > range) center_x = range;
-    if (center_x < -range) center_x = -range;
-    if (center_y > range) center_y = range;
-    if (center_y < -range) center_y = -range;
-    if (i_ctx_table[search_desc_r.ctx].cfg.block16) begin
-      block_x = pixel_pos_t'({search_desc_r.bx, 4'b0000});
-      block_y = pixel_pos_t'({search_desc_r.by, 4'b0000});
-    end else begin
-      block_x = pixel_pos_t'({search_desc_r.bx, 3'b000});
-      block_y = pixel_pos_t'({search_desc_r.by, 3'b000});
-    end
-    post.ctx = search_desc_r.ctx;
-    post.x0 = block_x + center_x - pixel_pos_t'(FINE_MARGIN);
-    post.y0 = block_y + center_y - pixel_pos_t'(FINE_MARGIN);
-    post.width =
-        6'(block_pixels(i_ctx_table[search_desc_r.ctx].cfg.block16) + DIM_W'(2 * FINE_MARGIN));
-    post.height =
-        6'(block_pixels(i_ctx_table[search_desc_r.ctx].cfg.block16) + DIM_W'(2 * FINE_MARGIN));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sticky_r <= '0;
-    end else if (result_push) begin
-      sticky_r[search_desc_r.ctx] <= block_failed;
-    end
-  end
-
+  // left neighbour vector for the next search
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       left_x_r <= '0;
       left_y_r <= '0;
-    end else if (result_push && search_ref_r) begin
+    end else if (result_move && search_ref_r) begin
       left_x_r <= best_x;
       left_y_r <= best_y;
     end
   end
-
-  // ===========================================================================
-  // Output queues
-  // ===========================================================================
-
-  // A post that finds its queue full is dropped, because it is only a hint.
-  assign post_push = result_push && search_ref_r;
-
-  vtnr_fifo #(
-      .WIDTH($bits(desc_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(result_push),
-      .o_ready(out_ready),
-      .i_data (result),
-      .o_valid(o_desc_valid),
-      .i_ready(i_desc_ready),
-      .o_data (o_desc),
-      .o_count(out_count)
-  );
-
-  vtnr_fifo #(
-      .WIDTH($bits(cache_post_t)),
-      .DEPTH(POST_DEPTH)
-  ) u_post_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(post_push),
-      .o_ready(post_ready),
-      .i_data (post),
-      .o_valid(o_post_valid),
-      .i_ready(i_post_ready),
-      .o_data (o_post),
-      .o_count(post_count)
-  );
 
   // ===========================================================================
   // Assertions
@@ -718,7 +672,6 @@ module vtnr_coarse
   logic      [  $clog2(TRACK):0] track_count_r;
   track_t                        track_out;
   vec_comp_t                     result_steps;
-  logic                          post_dropped;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -743,7 +696,6 @@ module vtnr_coarse
 
   assign track_out    = '{o_desc.ctx, o_desc.rowseq, o_desc.bx, o_desc.by};
   assign result_steps = vec_comp_t'(search_steps_r);
-  assign post_dropped = post_push && !post_ready;
 
   a_desc_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -754,35 +706,22 @@ module vtnr_coarse
   ) + 1)'(IN_DEPTH + OUT_DEPTH + 3));
   a_coarse_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_push |-> (result.coarse.x >= -result_steps) && (result.coarse.x <= result_steps) &&
-                    (result.coarse.y >= -result_steps) && (result.coarse.y <= result_steps));
-  a_no_ref_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_push && !search_ref_r |-> result.coarse == '0);
-  a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
-      o_desc
-  ));
-  a_post_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_post_valid && !i_post_ready |=> o_post_valid && $stable(
-      o_post
-  ));
+    result_move && search_ref_r |-> (vec_comp_t'(best_x) >= -result_steps) &&
+                                    (vec_comp_t'(best_x) <= result_steps) &&
+                                    (vec_comp_t'(best_y) >= -result_steps) &&
+                                    (vec_comp_t'(best_y) <= result_steps));
   a_groups_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (load_state_r == LOAD_READ) |-> groups_present);
   a_band_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (load_state_r == LOAD_WAIT) && has_ref_r && band_active |-> band_ctx == load_desc_r.ctx);
+    (load_state_r == LOAD_WAIT) && has_ref_r && band_held |-> band_ctx == load_desc_r.ctx);
   a_window_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     band_rd_en |-> (DEC_W + 1)'(band_line) < lines_ready &&
                    band_line >= pos_t'(low_line_r));
   a_search_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) search_start |-> !search_busy);
-  c_post_dropped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) post_dropped);
 `endif
 
 endmodule

@@ -15,19 +15,24 @@ module vtnr_coarse_band
     input ctx_t         [  NUM_CTX-1:0] i_ctx_table,
     input slot_commit_t [NUM_SLOTS-1:0] i_slot_commit,
 
-    // band owner, one frame at a time
+    // frame of a waiting load, taken while no frame is held
     input  logic             i_start,
     input  logic [CTX_W-1:0] i_start_ctx,
-    input  logic             i_stop,
     output logic             o_active,
-    output logic [CTX_W-1:0] o_ctx,
 
-    // lines below i_low_line are no longer needed
-    input logic [DEC_W-1:0] i_low_line,
-    output logic [DEC_W:0] o_lines_ready,
+    // oldest frame, the one being loaded
+    input  logic              i_stop,
+    output logic              o_held,
+    output logic [ CTX_W-1:0] o_ctx,
+    output logic [BAND_W-1:0] o_base,
+    output logic [   DEC_W:0] o_lines_ready,
+
+    // lines of the oldest frame below i_low_line are no longer needed
+    input  logic                     i_low_valid,
+    input  logic [        DEC_W-1:0] i_low_line,
     output logic [DEC_BAND_ROWS-1:0] o_line_failed,
 
-    // read port, data one cycle after the request
+    // read port by ring position, data one cycle after the request
     input  logic                   i_rd_en,
     input  logic [     BAND_W-1:0] i_rd_index,
     input  logic [LINE_BEAT_W-1:0] i_rd_beat,
@@ -46,33 +51,30 @@ module vtnr_coarse_band
   localparam int unsigned DEPTH = DEC_BAND_ROWS * LINE_BEATS;
   localparam int unsigned LINE_W = DEC_W + 1;
   localparam int unsigned COUNT_W = BAND_W + 1;
+  localparam int unsigned POS_W = BAND_W + 1;  // ring position and a wrap bit
   localparam int unsigned MAX_REQ = 256;
   localparam int unsigned PAGE_BEAT_W = PAGE_BITS - $clog2(BEAT_BYTES);
   localparam int unsigned BURST_W = $clog2(MAX_BURST_BEATS);
+  localparam int unsigned FRAMES = 2;
 
-  typedef enum logic [1:0] {
-    BAND_IDLE,
-    BAND_SETUP,
-    BAND_RUN
-  } band_state_e;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
-  band_state_e                  state_r;
-  logic        [     CTX_W-1:0] ctx_r;
-  logic        [    SLOT_W-1:0] slot_r;
-  logic        [   FRAME_W-1:0] frame_r;
-  logic                         block16_r;
-  logic        [     DEC_W-1:0] height_r;
-  logic        [DEC_BEAT_W-1:0] stride_r;
-  logic        [    ADDR_W-1:0] addr_r;
-  logic        [   COUNT_W-1:0] stride_lines_r;
-
-  // ===========================================================================
-  // Frame setup
-  // ===========================================================================
+  // one frame of the band
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [SLOT_W-1:0]     slot;
+    logic [FRAME_W-1:0]    frame;
+    logic                  block16;
+    logic [DEC_W-1:0]      height;
+    logic [DEC_BEAT_W-1:0] stride;
+    logic [ADDR_W-1:0]     addr;
+    count_t                lines_per_request;
+  } band_frame_t;
 
   // Lines per request are capped so that a request stays within 256 beats.
-  function automatic logic [COUNT_W-1:0] lines_per_request(input logic [DEC_BEAT_W-1:0] stride);
-    logic [COUNT_W-1:0] lines;
+  function automatic count_t lines_per_request(input logic [DEC_BEAT_W-1:0] stride);
+    count_t lines;
     lines = COUNT_W'(1);
     for (int count = 2; count <= DEC_BAND_ROWS; count++) begin
       if (32'(count) * 32'(stride) <= MAX_REQ) begin
@@ -103,81 +105,234 @@ module vtnr_coarse_band
     return rows;
   endfunction
 
+  function automatic count_t saturate(input logic [LINE_W-1:0] lines);
+    return (lines > LINE_W'(DEC_BAND_ROWS)) ? COUNT_W'(DEC_BAND_ROWS) : COUNT_W'(lines);
+  endfunction
+
+  // ===========================================================================
+  // Frames held
+  // ===========================================================================
+
+  // Frames are held in block order in a ring of two. The head is the frame
+  // being loaded, the next one is fetched as soon as the head leaves room.
+  band_frame_t [FRAMES-1:0]             frame_r;
+  logic        [FRAMES-1:0]             held_r;
+  pos_t        [FRAMES-1:0]             base_r;
+  logic        [FRAMES-1:0][LINE_W-1:0] ready_r;
+  logic                                 head_r;
+  logic                                 push;
+  logic                                 push_at;
+  band_frame_t                          push_frame;
+
+  assign push_at = head_r ^ held_r[head_r];
+
+  // ===========================================================================
+  // Frame opening
+  // ===========================================================================
+
+  // The context table is read one cycle before a frame is opened. Tags are
+  // given round robin, so the frame after the newest one held is looked for
+  // in the next context, and frames without reference 0 are passed over.
+  typedef struct packed {
+    logic                  valid;
+    logic [FRAME_W-1:0]    frame;
+    logic                  has_ref;
+    logic [SLOT_W-1:0]     slot;
+    logic                  block16;
+    logic [DEC_W-1:0]      height;
+    logic [DEC_BEAT_W-1:0] stride;
+    logic [OFFSET_W-1:0]   offset;
+    logic [PAGE_W-1:0]     slot_base;
+  } entry_t;
+
+  logic                 opening_r;
+  logic                 demand;
+  logic   [  CTX_W-1:0] look_ctx;
+  entry_t               look_r;
+  logic   [  CTX_W-1:0] look_ctx_r;
+  logic                 look_demand_r;
+  logic                 follow_valid_r;
+  logic   [  CTX_W-1:0] follow_ctx_r;
+  logic   [FRAME_W-1:0] follow_frame_r;
+  logic                 follow_match;
+  logic                 follow_push;
+  logic                 follow_skip;
+  logic                 demand_push;
+
+  assign o_active = (|held_r) || opening_r || follow_push;
+  assign demand   = i_start && !o_active;
+  assign look_ctx = demand ? i_start_ctx : follow_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    look_ctx_r <= look_ctx;
+    look_r.valid <= i_ctx_table[look_ctx].valid;
+    look_r.frame <= i_ctx_table[look_ctx].frame;
+    look_r.has_ref <= i_ctx_table[look_ctx].ref_avail[0];
+    look_r.slot <= i_ctx_table[look_ctx].ref_slot[0];
+    look_r.block16 <= i_ctx_table[look_ctx].cfg.block16;
+    look_r.height <= i_ctx_table[look_ctx].geom.dec_height;
+    look_r.stride <= i_ctx_table[look_ctx].geom.dec_stride;
+    look_r.offset <= i_ctx_table[look_ctx].geom.dec_offset;
+    look_r.slot_base <= base_of(
+        i_ctx_table[look_ctx].cfg.slot_base, i_ctx_table[look_ctx].ref_slot[0]
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= BAND_IDLE;
+      look_demand_r <= 1'b0;
+      opening_r     <= 1'b0;
     end else begin
-      case (state_r)
-        BAND_IDLE:  if (i_start) state_r <= BAND_SETUP;
-        BAND_SETUP: state_r <= BAND_RUN;
-        default:    if (i_stop) state_r <= BAND_IDLE;
+      look_demand_r <= demand;
+      if (demand) begin
+        opening_r <= 1'b1;
+      end else if (look_demand_r) begin
+        opening_r <= 1'b0;
+      end
+    end
+  end
+
+  assign follow_match = follow_valid_r && !opening_r && !look_demand_r && look_r.valid &&
+                        (look_ctx_r == follow_ctx_r) && (look_r.frame == follow_frame_r);
+  assign follow_push = follow_match && look_r.has_ref && !held_r[push_at];
+  assign follow_skip = follow_match && !look_r.has_ref;
+  assign demand_push = look_demand_r;
+  assign push = demand_push || follow_push;
+
+  always_comb begin
+    push_frame.ctx               = look_ctx_r;
+    push_frame.slot              = look_r.slot;
+    push_frame.frame             = look_r.frame;
+    push_frame.block16           = look_r.block16;
+    push_frame.height            = look_r.height;
+    push_frame.stride            = look_r.stride;
+    push_frame.addr              = {look_r.slot_base + PAGE_W'(look_r.offset), PAGE_BITS'(0)};
+    push_frame.lines_per_request = lines_per_request(look_r.stride);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      follow_valid_r <= 1'b0;
+      follow_ctx_r   <= '0;
+      follow_frame_r <= '0;
+    end else if (push || follow_skip) begin
+      follow_valid_r <= 1'b1;
+      follow_ctx_r   <= look_ctx_r + 1'b1;
+      follow_frame_r <= look_r.frame + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Fetch
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    FETCH_IDLE,
+    FETCH_SETUP,
+    FETCH_RUN
+  } fetch_state_e;
+
+  fetch_state_e                  fetch_state_r;
+  logic                          fetch_at_r;
+  band_frame_t                   fetch_frame;
+  logic         [    LINE_W-1:0] fetch_line_r;
+  logic         [    ADDR_W-1:0] fetch_addr_r;
+  pos_t                          fetch_pos_r;
+  pos_t                          low_pos_r;
+  count_t                        room_r;
+  count_t                        height_left_r;
+  logic                          height_near_r;
+  count_t                        commit_left_r;
+  count_t                        fetch_count;
+  logic                          fetch_go;
+  logic                          fetch_last;
+  logic                          pipe_idle;
+  logic                          plan_valid_r;
+  count_t                        plan_count_r;
+  logic         [    BAND_W-1:0] plan_index_r;
+  logic         [     CTX_W-1:0] plan_ctx_r;
+  logic         [    SLOT_W-1:0] plan_slot_r;
+  logic         [   FRAME_W-1:0] plan_frame_r;
+  logic         [DEC_BEAT_W-1:0] plan_stride_r;
+  logic                          advance_r;
+  logic                          req_valid_r;
+  dma_rd_req_t                   req_r;
+  logic         [      BY_W-1:0] dec_rows;
+  logic         [    LINE_W-1:0] commit_lines;
+
+  assign fetch_frame = frame_r[fetch_at_r];
+  assign pipe_idle   = !plan_valid_r && !advance_r && !req_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_state_r <= FETCH_IDLE;
+      fetch_at_r    <= 1'b0;
+    end else begin
+      case (fetch_state_r)
+        FETCH_IDLE:  if (held_r[fetch_at_r] && pipe_idle) fetch_state_r <= FETCH_SETUP;
+        FETCH_SETUP: fetch_state_r <= FETCH_RUN;
+        default: begin
+          if (fetch_go && fetch_last) begin
+            fetch_state_r <= FETCH_IDLE;
+            fetch_at_r    <= !fetch_at_r;
+          end
+        end
       endcase
     end
   end
 
+  // A frame's first line follows the last line of the frame before it.
   always_ff @(posedge i_clk) begin
-    logic [PAGE_W-1:0] base;
-    if (state_r == BAND_IDLE && i_start) begin
-      base = base_of(i_ctx_table[i_start_ctx].cfg.slot_base, i_ctx_table[i_start_ctx].ref_slot[0]);
-      ctx_r     <= i_start_ctx;
-      slot_r    <= i_ctx_table[i_start_ctx].ref_slot[0];
-      frame_r   <= i_ctx_table[i_start_ctx].frame;
-      block16_r <= i_ctx_table[i_start_ctx].cfg.block16;
-      height_r  <= i_ctx_table[i_start_ctx].geom.dec_height;
-      stride_r  <= i_ctx_table[i_start_ctx].geom.dec_stride;
-      addr_r    <= {base + PAGE_W'(i_ctx_table[i_start_ctx].geom.dec_offset), PAGE_BITS'(0)};
-    end
-    if (state_r == BAND_SETUP) begin
-      stride_lines_r <= lines_per_request(stride_r);
+    if (fetch_state_r == FETCH_IDLE && held_r[fetch_at_r] && pipe_idle) begin
+      fetch_line_r <= '0;
+      fetch_addr_r <= fetch_frame.addr;
+    end else begin
+      if (fetch_go) begin
+        fetch_line_r <= fetch_line_r + LINE_W'(fetch_count);
+      end
+      if (advance_r) begin
+        fetch_addr_r <= fetch_addr_r + ADDR_W'({req_r.beats, 5'b0_0000});
+      end
     end
   end
-
-  assign o_active = (state_r != BAND_IDLE);
-  assign o_ctx    = ctx_r;
-
-  // ===========================================================================
-  // Request sizing
-  // ===========================================================================
-
-  logic        [ LINE_W-1:0] fetch_line_r;
-  logic        [ ADDR_W-1:0] fetch_addr_r;
-  logic        [ LINE_W-1:0] commit_lines;
-  logic        [ LINE_W-1:0] room_end;
-  logic        [ LINE_W-1:0] fetch_end;
-  logic        [ LINE_W-1:0] fetch_count;
-  logic                      fetch_go;
-  logic                      req_valid_r;
-  dma_rd_req_t               req_r;
-  logic        [ LINE_W-1:0] req_end_r;
-  logic        [ BAND_W-1:0] clear_first_r;
-  logic        [COUNT_W-1:0] clear_count_r;
-  logic                      clear_r;
-  logic        [   BY_W-1:0] dec_rows;
 
   // Line yd is readable once its block row (4 yd / B) has been committed.
-  assign dec_rows = dec_rows_of(i_slot_commit, slot_r);
-  assign commit_lines = block16_r ? LINE_W'({dec_rows, 2'b00}) : LINE_W'({dec_rows, 1'b0});
-  assign room_end = LINE_W'(i_low_line) + LINE_W'(DEC_BAND_ROWS);
+  assign dec_rows = dec_rows_of(i_slot_commit, fetch_frame.slot);
+  assign commit_lines = fetch_frame.block16 ? LINE_W'({dec_rows, 2'b00}) :
+                                              LINE_W'({dec_rows, 1'b0});
 
-  always_comb begin
-    fetch_end = LINE_W'(height_r);
-    if (room_end < fetch_end) fetch_end = room_end;
-    if (commit_lines < fetch_end) fetch_end = commit_lines;
-    if (fetch_line_r + LINE_W'(stride_lines_r) < fetch_end) begin
-      fetch_end = fetch_line_r + LINE_W'(stride_lines_r);
-    end
-    fetch_count = (fetch_end > fetch_line_r) ? fetch_end - fetch_line_r : '0;
+  // The limits are registered. A request takes three cycles to issue, so
+  // each is up to date before the next request is sized.
+  always_ff @(posedge i_clk) begin
+    room_r        <= COUNT_W'(DEC_BAND_ROWS) - COUNT_W'(fetch_pos_r - low_pos_r);
+    height_left_r <= saturate(LINE_W'(fetch_frame.height) - fetch_line_r);
+    height_near_r <= (LINE_W'(fetch_frame.height) - fetch_line_r) <= LINE_W'(DEC_BAND_ROWS);
+    commit_left_r <= (commit_lines > fetch_line_r) ? saturate(commit_lines - fetch_line_r) : '0;
   end
 
-  assign fetch_go = (state_r == BAND_RUN) && !req_valid_r && (fetch_count != '0);
+  always_comb begin
+    fetch_count = fetch_frame.lines_per_request;
+    if (room_r < fetch_count) fetch_count = room_r;
+    if (height_left_r < fetch_count) fetch_count = height_left_r;
+    if (commit_left_r < fetch_count) fetch_count = commit_left_r;
+  end
+
+  assign fetch_go   = (fetch_state_r == FETCH_RUN) && pipe_idle && (fetch_count != '0);
+  assign fetch_last = height_near_r && (fetch_count == height_left_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      clear_r     <= 1'b0;
+      fetch_pos_r  <= '0;
+      plan_valid_r <= 1'b0;
+      advance_r    <= 1'b0;
+      req_valid_r  <= 1'b0;
     end else begin
-      clear_r <= fetch_go;
       if (fetch_go) begin
+        fetch_pos_r <= fetch_pos_r + POS_W'(fetch_count);
+      end
+      plan_valid_r <= fetch_go;
+      advance_r    <= plan_valid_r;
+      if (plan_valid_r) begin
         req_valid_r <= 1'b1;
       end else if (i_rd_req_ready) begin
         req_valid_r <= 1'b0;
@@ -186,31 +341,20 @@ module vtnr_coarse_band
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == BAND_SETUP) begin
-      fetch_line_r <= '0;
-    end else if (fetch_go) begin
-      fetch_line_r <= fetch_end;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == BAND_SETUP) begin
-      fetch_addr_r <= addr_r;
-    end else if (clear_r) begin
-      fetch_addr_r <= fetch_addr_r + ADDR_W'({req_r.beats, 5'b0_0000});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (fetch_go) begin
-      req_r.addr    <= fetch_addr_r;
-      req_r.beats   <= REQ_BEATS_W'(32'(fetch_count) * 32'(stride_r));
-      req_r.ctx     <= ctx_r;
-      req_r.frame   <= frame_r;
-      req_r.slot    <= slot_r;
-      req_end_r     <= fetch_end;
-      clear_first_r <= fetch_line_r[BAND_W-1:0];
-      clear_count_r <= COUNT_W'(fetch_count);
+      plan_count_r  <= fetch_count;
+      plan_index_r  <= fetch_pos_r[BAND_W-1:0];
+      plan_ctx_r    <= fetch_frame.ctx;
+      plan_slot_r   <= fetch_frame.slot;
+      plan_frame_r  <= fetch_frame.frame;
+      plan_stride_r <= fetch_frame.stride;
+    end
+    if (plan_valid_r) begin
+      req_r.addr  <= fetch_addr_r;
+      req_r.beats <= REQ_BEATS_W'(plan_count_r) * REQ_BEATS_W'(plan_stride_r);
+      req_r.ctx   <= plan_ctx_r;
+      req_r.frame <= plan_frame_r;
+      req_r.slot  <= plan_slot_r;
     end
   end
 
@@ -221,39 +365,56 @@ module vtnr_coarse_band
   // Beat receive
   // ===========================================================================
 
+  logic                   rx_at_r;
+  logic [ DEC_BEAT_W-1:0] rx_stride;
+  logic [      DEC_W-1:0] rx_height;
   logic [     LINE_W-1:0] rx_line_r;
+  pos_t                   rx_pos_r;
   logic [ DEC_BEAT_W-1:0] rx_beat_r;
   logic [PAGE_BEAT_W-1:0] rx_page_beat_r;
   logic [    BURST_W-1:0] burst_beat_r;
-  logic [     LINE_W-1:0] burst_line_r;
+  pos_t                   burst_pos_r;
   logic                   burst_err_r;
   logic                   line_end;
+  logic                   frame_end;
   logic                   burst_end;
   logic                   burst_failed;
-  logic [     LINE_W-1:0] lines_ready_r;
+  logic [     LINE_W-1:0] rx_lines;
 
-  assign line_end = (rx_beat_r == stride_r - 1'b1);
-  assign burst_end = i_rd_last || (&burst_beat_r) || (&rx_page_beat_r);
+  assign rx_stride    = frame_r[rx_at_r].stride;
+  assign rx_height    = frame_r[rx_at_r].height;
+  assign line_end     = (rx_beat_r == rx_stride - 1'b1);
+  assign rx_lines     = rx_line_r + LINE_W'(line_end);
+  assign frame_end    = line_end && (rx_lines == LINE_W'(rx_height));
+  assign burst_end    = i_rd_last || (&burst_beat_r) || (&rx_page_beat_r);
   assign burst_failed = burst_err_r || i_rd_err;
 
+  // The decimated copy of a frame starts on a page, so the page offset of a
+  // beat restarts with every frame.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == BAND_SETUP) begin
+    if (!i_rst_n) begin
+      rx_at_r        <= 1'b0;
       rx_line_r      <= '0;
+      rx_pos_r       <= '0;
       rx_beat_r      <= '0;
       rx_page_beat_r <= '0;
       burst_beat_r   <= '0;
-      burst_line_r   <= '0;
+      burst_pos_r    <= '0;
       burst_err_r    <= 1'b0;
-      lines_ready_r  <= '0;
     end else if (i_rd_valid) begin
       rx_beat_r      <= line_end ? '0 : rx_beat_r + 1'b1;
-      rx_line_r      <= rx_line_r + LINE_W'(line_end);
-      rx_page_beat_r <= rx_page_beat_r + 1'b1;
+      rx_pos_r       <= rx_pos_r + POS_W'(line_end);
+      rx_page_beat_r <= frame_end ? '0 : rx_page_beat_r + 1'b1;
+      if (frame_end) begin
+        rx_at_r   <= !rx_at_r;
+        rx_line_r <= '0;
+      end else begin
+        rx_line_r <= rx_lines;
+      end
       if (burst_end) begin
-        burst_beat_r  <= '0;
-        burst_err_r   <= 1'b0;
-        burst_line_r  <= rx_line_r + LINE_W'(line_end);
-        lines_ready_r <= rx_line_r + LINE_W'(line_end);
+        burst_beat_r <= '0;
+        burst_err_r  <= 1'b0;
+        burst_pos_r  <= rx_pos_r + POS_W'(line_end);
       end else begin
         burst_beat_r <= burst_beat_r + 1'b1;
         burst_err_r  <= burst_failed;
@@ -261,32 +422,83 @@ module vtnr_coarse_band
     end
   end
 
-  assign o_lines_ready = (state_r == BAND_RUN) ? lines_ready_r : '0;
+  // ===========================================================================
+  // Frame ring update
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r    <= '0;
+      head_r    <= 1'b0;
+      low_pos_r <= '0;
+    end else begin
+      if (push) begin
+        held_r[push_at] <= 1'b1;
+      end
+      if (i_stop) begin
+        held_r[head_r] <= 1'b0;
+        head_r         <= !head_r;
+        low_pos_r      <= base_r[head_r] + POS_W'(frame_r[head_r].height);
+      end else if (i_low_valid) begin
+        low_pos_r <= base_r[head_r] + POS_W'(i_low_line);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      frame_r[push_at] <= push_frame;
+    end
+    if (fetch_state_r == FETCH_IDLE && held_r[fetch_at_r] && pipe_idle) begin
+      base_r[fetch_at_r] <= fetch_pos_r;
+    end
+  end
+
+  // Lines count as ready once the burst holding their last beat has ended.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+    end else begin
+      if (push) begin
+        ready_r[push_at] <= '0;
+      end
+      if (i_rd_valid && burst_end) begin
+        ready_r[rx_at_r] <= rx_lines;
+      end
+    end
+  end
+
+  assign o_held        = held_r[head_r];
+  assign o_ctx         = frame_r[head_r].ctx;
+  assign o_base        = base_r[head_r][BAND_W-1:0];
+  assign o_lines_ready = held_r[head_r] ? ready_r[head_r] : '0;
 
   // ===========================================================================
   // Failed lines
   // ===========================================================================
 
   // A failed burst fails every line it touches, which with short lines can be
-  // up to MAX_BURST_BEATS lines at once.
-  logic [DEC_BAND_ROWS-1:0] failed_r;
-  logic [DEC_BAND_ROWS-1:0] mark;
-  logic [DEC_BAND_ROWS-1:0] clear;
-  logic [       LINE_W-1:0] burst_span;
+  // up to MAX_BURST_BEATS lines at once. Each ring line also keeps the
+  // context it was fetched for.
+  logic [DEC_BAND_ROWS-1:0]            failed_r;
+  logic [DEC_BAND_ROWS-1:0][CTX_W-1:0] line_ctx_r;
+  logic [DEC_BAND_ROWS-1:0]            mark;
+  logic [DEC_BAND_ROWS-1:0]            clear;
+  pos_t                                burst_span;
 
-  assign burst_span = rx_line_r - burst_line_r;
+  assign burst_span = rx_pos_r - burst_pos_r;
 
   always_comb begin
     logic [BAND_W-1:0] offset;
     mark  = '0;
     clear = '0;
     for (int index = 0; index < DEC_BAND_ROWS; index++) begin
-      offset = BAND_W'(index) - burst_line_r[BAND_W-1:0];
-      if (i_rd_valid && burst_end && burst_failed && (LINE_W'(offset) <= burst_span)) begin
+      offset = BAND_W'(index) - burst_pos_r[BAND_W-1:0];
+      if (i_rd_valid && burst_end && burst_failed && (POS_W'(offset) <= burst_span)) begin
         mark[index] = 1'b1;
       end
-      offset = BAND_W'(index) - clear_first_r;
-      if (clear_r && (COUNT_W'(offset) < clear_count_r)) begin
+      offset = BAND_W'(index) - plan_index_r;
+      if (plan_valid_r && (COUNT_W'(offset) < plan_count_r)) begin
         clear[index] = 1'b1;
       end
     end
@@ -295,10 +507,16 @@ module vtnr_coarse_band
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       failed_r <= '0;
-    end else if (state_r == BAND_SETUP) begin
-      failed_r <= '0;
     end else begin
       failed_r <= (failed_r & ~clear) | mark;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < DEC_BAND_ROWS; index++) begin
+      if (clear[index]) begin
+        line_ctx_r[index] <= plan_ctx_r;
+      end
     end
   end
 
@@ -314,7 +532,7 @@ module vtnr_coarse_band
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (i_rd_valid),
-      .i_wr_addr({rx_line_r[BAND_W-1:0], rx_beat_r[LINE_BEAT_W-1:0]}),
+      .i_wr_addr({rx_pos_r[BAND_W-1:0], rx_beat_r[LINE_BEAT_W-1:0]}),
       .i_wr_data(i_rd_data),
       .i_rd_en  (i_rd_en),
       .i_rd_addr({i_rd_index, i_rd_beat}),
@@ -326,6 +544,12 @@ module vtnr_coarse_band
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [POS_W-1:0] held_lines;
+  logic [POS_W-1:0] rx_lead;
+
+  assign held_lines = fetch_pos_r - low_pos_r;
+  assign rx_lead    = fetch_pos_r - rx_pos_r;
+
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
@@ -333,29 +557,36 @@ module vtnr_coarse_band
   ));
   a_req_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req_valid |-> req_end_r <= commit_lines);
-  a_req_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req_valid |-> req_end_r <= room_end);
+    fetch_go |-> fetch_line_r + LINE_W'(fetch_count) <= commit_lines);
   a_req_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid |-> (o_rd_req.beats != '0) && (o_rd_req.beats <= REQ_BEATS_W'(MAX_REQ)));
+  a_ring_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_lines <= POS_W'(DEC_BAND_ROWS));
   a_beats_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> (state_r == BAND_RUN) && (rx_line_r < fetch_line_r));
+    i_rd_valid |-> held_r[rx_at_r] && (rx_lead != '0) && (rx_lead <= POS_W'(DEC_BAND_ROWS)));
   a_last_at_request_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && i_rd_last |-> line_end);
-  a_stop_drained :
+  a_stop_received :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_stop |-> (state_r == BAND_RUN) && !req_valid_r && (rx_line_r == fetch_line_r));
+    i_stop |-> held_r[head_r] && (ready_r[head_r] == LINE_W'(frame_r[head_r].height)));
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == BAND_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !(|held_r));
+  a_push_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !held_r[push_at]);
+  a_read_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_en |-> held_r[head_r] && (line_ctx_r[i_rd_index] == frame_r[head_r].ctx));
+  a_low_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_low_valid |-> held_r[head_r] && (i_low_line < frame_r[head_r].height));
+  a_push_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[!head_r] |-> held_r[head_r]);
   a_low_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BAND_RUN && $past(
-      state_r == BAND_RUN
-  ) |-> i_low_line >= $past(
-      i_low_line
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_low_valid && !i_stop |-> POS_W'(base_r[head_r] + POS_W'(i_low_line) - low_pos_r) <=
+                               POS_W'(DEC_BAND_ROWS));
 `endif
 
 endmodule

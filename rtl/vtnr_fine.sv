@@ -214,6 +214,7 @@ module vtnr_fine
       done_desc.sad[0] = winner_sad_r;
     end
     done_desc.failed[0] = drain_desc_r.failed[0] || failed_before || failed_now;
+    done_desc.v1_lost   = drain_desc_r.v1_lost || failed_now;
   end
 
   // ===========================================================================

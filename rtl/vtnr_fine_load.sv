@@ -375,9 +375,10 @@ module vtnr_fine_load
 
   always_ff @(posedge i_clk) begin
     if (cache_load) begin
-      cache_req_r.ctx <= desc_r.ctx;
-      cache_req_r.x   <= origin_x_r + (req_half_r ? pos_t'(SECOND_X) : pos_t'(0));
-      cache_req_r.y   <= origin_y_r + pos_t'(req_line_r);
+      cache_req_r.handle <= desc_r.handle[0];
+      cache_req_r.ctx    <= desc_r.ctx;
+      cache_req_r.x      <= origin_x_r + (req_half_r ? pos_t'(SECOND_X) : pos_t'(0));
+      cache_req_r.y      <= origin_y_r + pos_t'(req_line_r);
     end
   end
 
@@ -497,6 +498,9 @@ module vtnr_fine_load
   a_lb_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_lb_rsp_valid |-> busy_r && (COUNT_W'(rsp_row_r) < lb_sent_r));
+  a_window_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cache_req_valid |-> desc_r.posted[0] && (o_cache_req.handle == desc_r.handle[0]));
   a_cache_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cache_rsp_valid |-> busy_r && has_ref_r && (rcv_count_r < cache_sent_r));

@@ -73,6 +73,8 @@ module vtnr_fine_search
   logic    [        2:0] step;
   logic                  first;
   logic    [ GRID_W-1:0] pick;
+  logic    [        2:0] pick_row;
+  logic    [        2:0] pick_column;
   logic    [ GRID_N-1:0] mask_left;
   logic                  slice_last;
   logic                  round_last;
@@ -118,22 +120,27 @@ module vtnr_fine_search
 
   assign issue = i_start || (active_r && (!waiting_r || round_done_r));
 
+  // first set bit of the mask, in raster order
   always_comb begin
-    pick = '0;
-    for (int k = GRID_N - 1; k >= 0; k--) begin
-      if (mask[k]) begin
-        pick = GRID_W'(k);
+    pick        = '0;
+    pick_row    = '0;
+    pick_column = '0;
+    for (int row = GRID - 1; row >= 0; row--) begin
+      for (int column = GRID - 1; column >= 0; column--) begin
+        if (mask[row*GRID+column]) begin
+          pick        = GRID_W'(row * GRID + column);
+          pick_row    = 3'(row);
+          pick_column = 3'(column);
+        end
       end
     end
   end
 
   always_comb begin
-    logic [2:0] row;
-    logic [2:0] column;
-    row = 3'(32'(pick) / GRID);
-    column = 3'(32'(pick) % GRID);
-    vec.x      = VEC_W'(wide_vec_t'(base.x) + (wide_vec_t'(column) - wide_vec_t'(2)) * wide_vec_t'(step));
-    vec.y = VEC_W'(wide_vec_t'(base.y) + (wide_vec_t'(row) - wide_vec_t'(2)) * wide_vec_t'(step));
+    vec.x = VEC_W'(wide_vec_t'(base.x) +
+                   (wide_vec_t'(pick_column) - wide_vec_t'(2)) * wide_vec_t'(step));
+    vec.y = VEC_W'(wide_vec_t'(base.y) +
+                   (wide_vec_t'(pick_row) - wide_vec_t'(2)) * wide_vec_t'(step));
     slice_last = !block16 || (quad_r == QUAD_W'(3));
     mask_left = mask;
     if (slice_last) begin

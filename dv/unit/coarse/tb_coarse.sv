@@ -33,6 +33,7 @@ module tb_coarse;
   logic                         post_valid;
   logic                         post_ready = 1'b0;
   cache_post_t                  post;
+  handle_t                      post_handle = '0;
   logic                         req_valid;
   logic                         req_ready = 1'b0;
   dma_rd_req_t                  req;
@@ -59,6 +60,7 @@ module tb_coarse;
       .o_post_valid  (post_valid),
       .i_post_ready  (post_ready),
       .o_post        (post),
+      .i_post_handle (post_handle),
       .o_rd_req_valid(req_valid),
       .i_rd_req_ready(req_ready),
       .o_rd_req      (req),
@@ -276,9 +278,10 @@ module tb_coarse;
   // Context table and commit counters
   // ===========================================================================
 
-  int unsigned desc_frame = 0;  // frame the descriptor driver is in
-  int unsigned commit_rows[NUM_SLOTS];
+  int          open_frame_count = 0;  // frames whose context has been written
 
+  // The context is written at the frame's start, before its first line, and
+  // the counters of its slot restart at zero.
   task automatic open_frame(int f);
     ctx_t entry;
     entry                = '0;
@@ -292,16 +295,21 @@ module tb_coarse;
     entry.ref_slot[0]    = SLOT_W'((f + NUM_SLOTS - 1) % NUM_SLOTS);
     entry.ref_slot[1]    = SLOT_W'((f + NUM_SLOTS - 2) % NUM_SLOTS);
     ctx_table[f%NUM_CTX] = entry;
+    slot_commit[f%NUM_SLOTS] = '0;
+    slot_commit[f%NUM_SLOTS].dec_rows = (commit_period == 0) ? f_geom[f].blocks_y : '0;
+    slot_commit[f%NUM_SLOTS].failed = slot_fail;
+    slot_commit[f%NUM_SLOTS].fail_row = BY_W'(f_fail_row[f]);
+    open_frame_count = f + 1;
   endtask
 
   // The slot of frame f counts its rows as they would be written, one every
-  // commit_period cycles from the frame's first descriptor.
+  // commit_period cycles from the frame's start.
   always @(posedge clk) begin
     if (rst_n && commit_period != 0 && (cycle % commit_period) == 0) begin
-      for (int f = 0; f <= int'(desc_frame); f++) begin
+      for (int f = 0; f < open_frame_count; f++) begin
         int s;
         s = f % NUM_SLOTS;
-        if (f + NUM_SLOTS > int'(desc_frame) && slot_commit[s].dec_rows < f_geom[f].blocks_y) begin
+        if (f + NUM_SLOTS >= open_frame_count && slot_commit[s].dec_rows < f_geom[f].blocks_y) begin
           slot_commit[s].dec_rows <= slot_commit[s].dec_rows + 1'b1;
         end
       end
@@ -332,6 +340,7 @@ module tb_coarse;
         while (rows_out < g && (line + b - row_first_line[rows_out] > LB_ROOM)) begin
           @(posedge clk);
         end
+        if (r == 0) open_frame(f);
         for (int j = 0; j < b / 4; j++) begin
           int yd;
           int stride;
@@ -380,13 +389,6 @@ module tb_coarse;
       b = f_block16[f] ? 16 : 8;
       bxs = blocks_of(f_width[f], f_block16[f]);
       bys = blocks_of(f_height[f], f_block16[f]);
-      desc_frame = f;
-      open_frame(f);
-      commit_rows[f%NUM_SLOTS] = 0;
-      slot_commit[f%NUM_SLOTS] = '0;
-      slot_commit[f%NUM_SLOTS].dec_rows = (commit_period == 0) ? BY_W'(bys) : '0;
-      slot_commit[f%NUM_SLOTS].failed = slot_fail;
-      slot_commit[f%NUM_SLOTS].fail_row = BY_W'(f_fail_row[f]);
       for (int by = 0; by < bys; by++) begin
         int unsigned g;
         g = f_first_row[f] + by;
@@ -412,6 +414,11 @@ module tb_coarse;
           d.sad        = {$urandom, $urandom, $urandom};
           d.failed     = NUM_REFS'($urandom_range(0, 15) == 0 ? $urandom : 0);
           d.keep       = NUM_REFS'($urandom);
+          // written by the unit, so they arrive with random values
+          d.coarse_lost = 1'($urandom);
+          d.v1_lost     = 1'($urandom);
+          d.posted      = NUM_REFS'($urandom);
+          d.handle      = {$urandom, $urandom};
           @(negedge clk);
           in_valid = 1'b1;
           in_desc  = d;
@@ -449,7 +456,7 @@ module tb_coarse;
   // frame whose reference a request reads, from its context tag
   function automatic int frame_of_ctx(logic [CTX_W-1:0] ctx);
     for (int f = frames - 1; f >= 0; f--) begin
-      if ((f % NUM_CTX) == ctx && f <= desc_frame) return f;
+      if ((f % NUM_CTX) == ctx && f < open_frame_count) return f;
     end
     return -1;
   endfunction
@@ -564,7 +571,8 @@ module tb_coarse;
     if (out_valid && out_ready) out_wait = $urandom_range(0, out_gap_max);
     else if (out_wait != 0) out_wait--;
     out_ready  = (out_wait == 0) && ($urandom_range(0, 99) < out_ready_pct);
-    post_ready = ($urandom_range(0, 99) < post_ready_pct);
+    post_ready  = ($urandom_range(0, 99) < post_ready_pct);
+    post_handle = handle_t'(next_handle);
   end
 
   // ===========================================================================
@@ -630,18 +638,42 @@ module tb_coarse;
   // Descriptors out
   // ===========================================================================
 
+  // The stand-in cache takes posts with random ready and answers each with
+  // the next handle of its ring, as the tile cache does.
   typedef struct {
-    int          ctx;
-    bit          care;
-    logic [14:0] x0;
-    logic [14:0] y0;
-    int          size;
-  } post_want_t;
+    cache_post_t post;
+    handle_t     handle;
+  } taken_post_t;
 
-  post_want_t  post_q              [         $];
+  taken_post_t taken_q[$];
+  int unsigned next_handle = 0;
+  int unsigned posts_taken = 0;
+  bit          post_waiting = 1'b0;
+  cache_post_t post_held;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (post_waiting && (!post_valid || post !== post_held)) begin
+        $display("ERROR post withdrawn or changed while waiting");
+        errors++;
+      end
+      if (post_valid && post_ready) begin
+        taken_post_t taken;
+        taken.post   = post;
+        taken.handle = post_handle;
+        taken_q.push_back(taken);
+        posts_taken++;
+        next_handle = (next_handle + 1) % NUM_HANDLES;
+      end
+      post_waiting <= post_valid && !post_ready;
+      post_held    <= post;
+    end
+  end
+
   int unsigned out_count = 0;
   int unsigned ref_blocks = 0;
   int unsigned failed_blocks = 0;
+  int unsigned lost_blocks = 0;
   int unsigned nonzero_vectors = 0;
   int          left_x = 0;
   int          left_y = 0;
@@ -649,6 +681,39 @@ module tb_coarse;
   int unsigned frame_first_out     [MAX_FRAMES];
   int unsigned frame_last_out      [MAX_FRAMES];
   int unsigned frame_blocks        [MAX_FRAMES];
+
+  // The block's post must have been taken before the block leaves, and
+  // posts are taken in block order.
+  task automatic check_post(int f, int bx, int by, inout desc_t want);
+    taken_post_t taken;
+    int          b;
+    int          cx;
+    int          cy;
+    logic [14:0] x0;
+    logic [14:0] y0;
+    b  = f_block16[f] ? 16 : 8;
+    cx = clampi(4 * $signed(out_desc.coarse.x), -int'(f_range[f]), int'(f_range[f]));
+    cy = clampi(4 * $signed(out_desc.coarse.y), -int'(f_range[f]), int'(f_range[f]));
+    x0 = 15'(bx * b + cx - 3);
+    y0 = 15'(by * b + cy - 3);
+    want.posted = NUM_REFS'(1);
+    want.handle = '0;
+    if (taken_q.size() == 0) begin
+      $display("ERROR frame %0d block (%0d, %0d) left with no post taken", f, bx, by);
+      errors++;
+      return;
+    end
+    taken = taken_q.pop_front();
+    want.handle[0] = taken.handle;
+    if (int'(taken.post.ctx) != f % NUM_CTX || taken.post.x0 != x0 || taken.post.y0 != y0 ||
+        int'(taken.post.width) != b + 6 || int'(taken.post.height) != b + 6) begin
+      $display("ERROR frame %0d block (%0d, %0d): post ctx %0d (%0d, %0d) %0dx%0d, want ctx %0d (%0d, %0d) %0d",
+               f, bx, by, taken.post.ctx, int'($signed(taken.post.x0)),
+               int'($signed(taken.post.y0)), taken.post.width, taken.post.height, f % NUM_CTX,
+               int'($signed(x0)), int'($signed(y0)), b + 6);
+      errors++;
+    end
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
@@ -659,10 +724,6 @@ module tb_coarse;
       int         best_x;
       int         best_y;
       bit         window_bad;
-      int         cx;
-      int         cy;
-      int         b;
-      post_want_t pw;
       if (sent_q.size() == 0) begin
         $display("ERROR descriptor out with none in");
         errors++;
@@ -671,7 +732,6 @@ module tb_coarse;
         f    = sent_frame_q.pop_front();
         bx = int'(want.bx);
         by = int'(want.by);
-        b  = f_block16[f] ? 16 : 8;
         if (bx == 0 && by == 0) begin
           sticky = 1'b0;
           frame_first_out[f] = cycle;
@@ -683,36 +743,41 @@ module tb_coarse;
           left_x = 0;
           left_y = 0;
         end
+        want.coarse      = '0;
+        want.coarse_lost = 1'b0;
+        want.v1_lost     = 1'b0;
+        want.posted      = '0;
+        want.handle      = '0;
         if (f_ref[f]) begin
           search_block(f, bx, by, left_x, left_y, best_x, best_y, window_bad);
           sticky |= window_bad;
           ref_blocks++;
           left_x = $signed(out_desc.coarse.x);
           left_y = $signed(out_desc.coarse.y);
-          if (!sticky) begin
+          // the coarse vector may depend on failed data only when the
+          // block's own band lines failed
+          if (!window_bad) begin
             want.coarse.x = vec_comp_t'(best_x);
             want.coarse.y = vec_comp_t'(best_y);
             if (best_x != 0 || best_y != 0) nonzero_vectors++;
           end else begin
             want.coarse = out_desc.coarse;
-            failed_blocks++;
+            lost_blocks++;
           end
-          want.failed[0] = want.failed[0] | sticky;
-          cx = clampi(4 * $signed(out_desc.coarse.x), -int'(f_range[f]), int'(f_range[f]));
-          cy = clampi(4 * $signed(out_desc.coarse.y), -int'(f_range[f]), int'(f_range[f]));
-          pw.ctx = f % NUM_CTX;
-          pw.care = !sticky;
-          pw.x0 = 15'(bx * b + cx - 3);
-          pw.y0 = 15'(by * b + cy - 3);
-          pw.size = b + 6;
-          post_q.push_back(pw);
+          if (sticky) failed_blocks++;
+          want.failed[0]   = want.failed[0] | sticky;
+          want.coarse_lost = window_bad;
+          want.v1_lost     = window_bad;
+          check_post(f, bx, by, want);
         end
         if (out_desc !== want) begin
           $display(
-              "ERROR frame %0d block (%0d, %0d): out coarse (%0d, %0d) failed %b, want (%0d, %0d) failed %b%s",
-              f, bx, by, $signed(out_desc.coarse.x), $signed(out_desc.coarse.y), out_desc.failed,
-              $signed(want.coarse.x), $signed(want.coarse.y), want.failed,
-              (out_desc.coarse == want.coarse && out_desc.failed == want.failed) ? ", other fields differ" : "");
+              "ERROR frame %0d block (%0d, %0d): out coarse (%0d, %0d) failed %b lost %b%b posted %b handle %0d, want (%0d, %0d) failed %b lost %b%b posted %b handle %0d%s",
+              f, bx, by, int'(out_desc.coarse.x), int'(out_desc.coarse.y), out_desc.failed,
+              out_desc.coarse_lost, out_desc.v1_lost, out_desc.posted, out_desc.handle[0],
+              int'(want.coarse.x), int'(want.coarse.y), want.failed, want.coarse_lost,
+              want.v1_lost, want.posted, want.handle[0],
+              (out_desc.coarse == want.coarse && out_desc.failed == want.failed) ? ", or other fields" : "");
           errors++;
         end
         out_count++;
@@ -721,55 +786,16 @@ module tb_coarse;
     end
   end
 
-  // ===========================================================================
-  // Posts
-  // ===========================================================================
-
-  int unsigned posts_seen = 0;
-  int unsigned posts_dropped = 0;
-  cache_post_t got_post_q[$];
-
-  always @(posedge clk) begin
-    if (rst_n && post_valid && post_ready) begin
-      got_post_q.push_back(post);
-      posts_seen++;
-    end
-  end
-
-  // Posts come in block order and may be dropped when the cache is slow, so
-  // they are matched against the blocks' posts once every block is out.
+  // Every block with a reference takes exactly one post, so none is left.
   task automatic check_posts();
-    cache_post_t got;
-    post_want_t  pw;
-    bit          found;
-    while (got_post_q.size() != 0) begin
-      got   = got_post_q.pop_front();
-      found = 1'b0;
-      while (post_q.size() != 0 && !found) begin
-        pw = post_q.pop_front();
-        if (pw.ctx == int'(got.ctx) && int'(got.width) == pw.size && int'(got.height) == pw.size &&
-            (!pw.care || (got.x0 == pw.x0 && got.y0 == pw.y0))) begin
-          found = 1'b1;
-        end else if (post_ready_pct == 100) begin
-          $display("ERROR post ctx %0d (%0d, %0d) %0dx%0d, want ctx %0d (%0d, %0d) %0d", got.ctx,
-                   int'($signed(got.x0)), int'($signed(got.y0)), got.width, got.height, pw.ctx,
-                   int'($signed(pw.x0)), int'($signed(pw.y0)), pw.size);
-          errors++;
-          found = 1'b1;
-        end else begin
-          posts_dropped++;
-        end
-      end
-      if (!found) begin
-        $display("ERROR post with no matching block");
-        errors++;
-      end
-    end
-    if (post_ready_pct == 100 && post_q.size() != 0) begin
-      $display("ERROR %0d posts missing", post_q.size());
+    if (taken_q.size() != 0) begin
+      $display("ERROR %0d posts taken with no block", taken_q.size());
       errors++;
     end
-    posts_dropped += post_q.size();
+    if (posts_taken != ref_blocks) begin
+      $display("ERROR %0d posts taken for %0d blocks with a reference", posts_taken, ref_blocks);
+      errors++;
+    end
   endtask
 
   // ===========================================================================
@@ -855,10 +881,10 @@ module tb_coarse;
       errors++;
     end
 
-    $display("RESULT blocks %0d, with reference %0d, failed %0d, non-zero vectors %0d", out_count,
-             ref_blocks, failed_blocks, nonzero_vectors);
-    $display("RESULT read requests %0d, beats %0d, failed bursts %0d, posts %0d (dropped %0d)",
-             read_requests, read_beats, failed_bursts, posts_seen, posts_dropped);
+    $display("RESULT blocks %0d, with reference %0d, failed %0d, lost %0d, non-zero vectors %0d",
+             out_count, ref_blocks, failed_blocks, lost_blocks, nonzero_vectors);
+    $display("RESULT read requests %0d, beats %0d, failed bursts %0d, posts %0d",
+             read_requests, read_beats, failed_bursts, posts_taken);
     for (int f = 1; f < frames; f++) begin
       if (f_ref[f] && frame_blocks[f] > 1) begin
         real rate;

@@ -88,6 +88,7 @@ module tb_fine;
   int                       cache_latency = LATENCY_FAST;
   int                       gap_percent = 0;
   int                       edge_tile_percent = 50;
+  int                       lost_percent = 10;  // blocks whose band lines failed
 
   // ===========================================================================
   // Bench state
@@ -217,6 +218,24 @@ module tb_fine;
   cache_item_t cache_q            [$];
   longint      cache_last_due = 0;
 
+  // Handles of the blocks with reference 0 that the unit has taken, in
+  // block order. A read carries the handle of the block being loaded, so it
+  // matches the oldest entry or, once that block is loaded, the next one.
+  handle_t     window_handle_q    [$];
+  int unsigned next_handle = 0;
+
+  function automatic void check_handle(cache_req_t req);
+    if (window_handle_q.size() > 1 && req.handle == window_handle_q[1] &&
+        req.handle != window_handle_q[0]) begin
+      void'(window_handle_q.pop_front());
+    end
+    if (window_handle_q.size() == 0 || req.handle != window_handle_q[0]) begin
+      fail($sformatf("cache read of ctx %0d at (%0d, %0d) with handle %0d, want %0d", req.ctx,
+                     int'(req.x), int'(req.y), req.handle,
+                     window_handle_q.size() == 0 ? -1 : int'(window_handle_q[0])));
+    end
+  endfunction
+
   function automatic int draw_latency();
     int roll = $urandom_range(0, 99);
     case (cache_latency)
@@ -273,6 +292,7 @@ module tb_fine;
       end else begin
         if (cache_req_valid && cache_req_ready) begin
           cache_item_t item;
+          check_handle(cache_req);
           item.rsp = cache_answer(cache_req);
           item.due = cycle + draw_latency();
           if (item.due <= cache_last_due) item.due = cache_last_due + 1;
@@ -353,6 +373,10 @@ module tb_fine;
     end
     `TB_FINE_FIELD(vec_valid)
     `TB_FINE_FIELD(keep)
+    `TB_FINE_FIELD(coarse_lost)
+    `TB_FINE_FIELD(v1_lost)
+    `TB_FINE_FIELD(posted)
+    `TB_FINE_FIELD(handle)
     return "";
   endfunction
 
@@ -454,6 +478,7 @@ module tb_fine;
       if (desc_in_ready) break;
       if (abort) return;
     end
+    if (desc.posted[0]) window_handle_q.push_back(desc.handle[0]);
     @(negedge clk);
     desc_in_valid = 1'b0;
     desc_in       = desc_t'({8{garbage_word()}});
@@ -510,7 +535,22 @@ module tb_fine;
         desc.coarse     = frame.coarse_of[index];
         desc.failed[0]  = fail_from >= 0 && index >= fail_from;
 
+        // as the coarse estimator writes them: a posted window with its
+        // handle, and v1 lost with the band lines
+        desc.posted      = NUM_REFS'(ctx.ref_avail[0]);
+        desc.handle      = '0;
+        // The lost flag is drawn from the block's place rather than the random
+        // stream, so every seed plays the same frames as before.
+        desc.coarse_lost = ctx.ref_avail[0] && ((index * 37 + row * 11) % 100 < lost_percent);
+        desc.v1_lost     = desc.coarse_lost;
+        if (ctx.ref_avail[0]) begin
+          desc.handle[0] = handle_t'(next_handle);
+          next_handle    = (next_handle + 1) % NUM_HANDLES;
+        end
+
         expected.want   = frame.predict(desc, expected.check_vec, expected.check_sad, window_hit);
+        // v1 is lost by the block's own band lines or its own fine window
+        expected.want.v1_lost = desc.v1_lost || (ctx.ref_avail[0] && window_hit);
         expected.row    = row;
         expected.frame  = frame;
 
@@ -569,6 +609,7 @@ module tb_fine;
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
     expect_q.delete();
+    window_handle_q.delete();
     row_pending.delete();
     foreach (line_row[i]) line_row[i] = -1;
     foreach (ctx_pending[i]) ctx_pending[i] = 0;
