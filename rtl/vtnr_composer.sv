@@ -30,10 +30,11 @@ module vtnr_composer
     input  logic                     i_rd_last,
     input  logic                     i_rd_err,
 
-    // refinement windows posted to caches 1 to 3 (reference indexes 1 to 3)
+    // refinement windows posted to caches 1 to 3, answered with handles
     output logic        [NUM_REFS-2:0] o_post_valid,
     input  logic        [NUM_REFS-2:0] i_post_ready,
     output cache_post_t [NUM_REFS-2:0] o_post,
+    input  handle_t     [NUM_REFS-2:0] i_post_handle,
 
     // current block from the line buffer
     output logic                 o_lb_req_valid,
@@ -58,7 +59,7 @@ module vtnr_composer
   // five blocks in flight, and eight leave margin for misses.
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned REFINED = NUM_REFS - 1;
-  localparam int unsigned ITEM_W = $bits(desc_t) + 1 + REFINED * $bits(vec_t);
+  localparam int unsigned ITEM_W = $bits(desc_t) + REFINED * $bits(vec_t);
 
   // ===========================================================================
   // Declarations
@@ -69,7 +70,6 @@ module vtnr_composer
   logic        [             FRAME_W-1:0]                              band_frame;
   logic        [              SLOT_W-1:0]                              band_slot;
   logic        [              ADDR_W-1:0]                              band_base;
-  logic                                                                band_idle;
   logic        [               CTX_W-1:0]                              cur_ctx;
   logic        [                BY_W-1:0]                              cur_by;
   logic        [                BY_W-1:0]                              query_ey;
@@ -83,19 +83,16 @@ module vtnr_composer
   logic                                                                front_valid;
   logic                                                                front_ready;
   desc_t                                                               front_desc;
-  logic                                                                front_left;
   vec_t        [             REFINED-1:0]                              front_pred;
 
   // FIFO to loader
   logic                                                                item_valid;
   logic                                                                item_ready;
   desc_t                                                               item_desc;
-  logic                                                                item_left;
   vec_t        [             REFINED-1:0]                              item_pred;
   logic        [$clog2(FIFO_DEPTH+1)-1:0]                              item_count;
 
   // loader to engine
-  vec_t        [             REFINED-1:0]                              left_vec;
   logic        [                     1:0]                              slot_ready;
   logic                                                                slot_free;
   logic                                                                slot_sel;
@@ -134,7 +131,6 @@ module vtnr_composer
       .o_band_frame  (band_frame),
       .o_band_slot   (band_slot),
       .o_band_base   (band_base),
-      .i_band_idle   (band_idle),
       .o_cur_ctx     (cur_ctx),
       .o_cur_by      (cur_by),
       .o_query_ey    (query_ey),
@@ -146,10 +142,10 @@ module vtnr_composer
       .o_post_valid  (o_post_valid),
       .i_post_ready  (i_post_ready),
       .o_post        (o_post),
+      .i_post_handle (i_post_handle),
       .o_item_valid  (front_valid),
       .i_item_ready  (front_ready),
       .o_item_desc   (front_desc),
-      .o_item_left   (front_left),
       .o_item_pred   (front_pred)
   );
 
@@ -168,7 +164,6 @@ module vtnr_composer
       .i_start_block16 (i_ctx_table[front_desc.ctx].cfg.block16),
       .i_start_range   (i_ctx_table[front_desc.ctx].cfg.search_range),
       .i_start_height  (i_ctx_table[front_desc.ctx].cfg.height),
-      .o_idle          (band_idle),
       .i_cur_ctx       (cur_ctx),
       .i_cur_by        (cur_by),
       .i_query_ey      (query_ey),
@@ -198,10 +193,10 @@ module vtnr_composer
       .i_rst_n(i_rst_n),
       .i_valid(front_valid),
       .o_ready(front_ready),
-      .i_data ({front_desc, front_left, front_pred}),
+      .i_data ({front_desc, front_pred}),
       .o_valid(item_valid),
       .i_ready(item_ready),
-      .o_data ({item_desc, item_left, item_pred}),
+      .o_data ({item_desc, item_pred}),
       .o_count(item_count)
   );
 
@@ -216,9 +211,7 @@ module vtnr_composer
       .i_item_valid     (item_valid),
       .o_item_ready     (item_ready),
       .i_item_desc      (item_desc),
-      .i_item_left      (item_left),
       .i_item_pred      (item_pred),
-      .i_left_vec       (left_vec),
       .o_slot_ready     (slot_ready),
       .i_slot_free      (slot_free),
       .o_slot_desc      (slot_desc),
@@ -267,7 +260,6 @@ module vtnr_composer
       .i_slot_low_y  (slot_low_y),
       .i_slot_block16(slot_block16),
       .i_slot_range  (slot_range),
-      .o_left_vec    (left_vec),
       .i_cur_wr      (cur_wr),
       .i_cur_slot    (cur_slot),
       .i_cur_line    (cur_line),

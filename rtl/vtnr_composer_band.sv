@@ -10,18 +10,17 @@ module vtnr_composer_band
 
     input slot_commit_t [NUM_SLOTS-1:0] i_slot_commit,
 
-    // frame start, taken only while idle
-    input  logic               i_start,
-    input  logic [  CTX_W-1:0] i_start_ctx,
-    input  logic [FRAME_W-1:0] i_start_frame,
-    input  logic [ SLOT_W-1:0] i_start_slot,
-    input  logic [ ADDR_W-1:0] i_start_base,
-    input  logic [   BX_W-1:0] i_start_blocks_x,
-    input  logic [   BY_W-1:0] i_start_blocks_y,
-    input  logic               i_start_block16,
-    input  logic [RANGE_W-1:0] i_start_range,
-    input  logic [  DIM_W-1:0] i_start_height,
-    output logic               o_idle,
+    // frame start, taken at any time
+    input logic               i_start,
+    input logic [  CTX_W-1:0] i_start_ctx,
+    input logic [FRAME_W-1:0] i_start_frame,
+    input logic [ SLOT_W-1:0] i_start_slot,
+    input logic [ ADDR_W-1:0] i_start_base,
+    input logic [   BX_W-1:0] i_start_blocks_x,
+    input logic [   BY_W-1:0] i_start_blocks_y,
+    input logic               i_start_block16,
+    input logic [RANGE_W-1:0] i_start_range,
+    input logic [  DIM_W-1:0] i_start_height,
 
     // descriptor at the front
     input logic [CTX_W-1:0] i_cur_ctx,
@@ -64,6 +63,12 @@ module vtnr_composer_band
 
   typedef logic signed [POS_W-1:0] pos_t;
 
+  // a read in flight, in DMA order
+  typedef struct packed {
+    logic [RING_W-1:0] pos;
+    logic              odd;  // the row starts on an odd entry
+  } pending_t;
+
   // ===========================================================================
   // Declarations
   // ===========================================================================
@@ -93,8 +98,11 @@ module vtnr_composer_band
   logic         [        INDEX_W-1:0]                   req_start_r;
   logic                                                 req_valid_r;
   dma_rd_req_t                                          req_r;
-  logic         [          OUT_W-1:0]                   outstanding_r;
+  logic         [           BY_W-1:0]                   req_sent_row_r;
+  logic         [          OUT_W-1:0]                   outstanding;
+  logic         [         RING_W-1:0]                   req_pos;
   logic                                                 ring_room;
+  logic                                                 pos_free;
   logic                                                 req_issue;
   logic                                                 req_take;
   logic                                                 commit_ok;
@@ -107,6 +115,7 @@ module vtnr_composer_band
   // ring state
   logic         [FIELD_BAND_ROWS-1:0]                   tag_valid_r;
   logic         [FIELD_BAND_ROWS-1:0][        BY_W-1:0] tag_r;
+  logic         [FIELD_BAND_ROWS-1:0][     FRAME_W-1:0] tag_frame_r;
   logic         [FIELD_BAND_ROWS-1:0]                   done_r;
   logic         [FIELD_BAND_ROWS-1:0]                   failed_r;
   logic         [         RING_W-1:0]                   query_pos;
@@ -116,8 +125,11 @@ module vtnr_composer_band
   logic         [         WORD_W-1:0]                   beat_data_r;
   logic                                                 beat_last_r;
   logic                                                 beat_error_r;
-  logic         [           BY_W-1:0]                   fill_row_r;
-  logic         [        INDEX_W-1:0]                   fill_start_r;
+  logic                                                 beat_end;
+  pending_t                                             pending_in;
+  pending_t                                             fill;
+  logic                                                 fill_valid;
+  logic                                                 pending_ready;
   logic         [          COL_W-1:0]                   fill_beat_r;
   logic                                                 fill_error_r;
   logic                                                 fill_odd;
@@ -133,8 +145,6 @@ module vtnr_composer_band
   // ===========================================================================
   // Frame
   // ===========================================================================
-
-  assign o_idle = !req_valid_r && (outstanding_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,12 +223,15 @@ module vtnr_composer_band
   assign commit_ok = slot_commit.field_rows > req_row_r;
   assign slot_fail = slot_commit.failed && (req_row_r >= slot_commit.fail_row);
 
-  // The ring position of a new row is free once the row eight below it has
-  // returned, which the outstanding limit guarantees.
+  // A row may replace the one eight above it once the current block row can
+  // no longer reach that one. Its ring position must also hold no read in
+  // flight, which at a frame start may still belong to the previous frame.
+  assign req_pos = RING_W'(req_row_r);
   assign ring_room = (BY_W + 1)'(req_row_r) < (BY_W + 1)'(low_row_r) + (BY_W + 1)'(FIELD_BAND_ROWS);
+  assign pos_free = !tag_valid_r[req_pos] || done_r[req_pos];
   assign req_issue = active_r && bounds_valid_r && !i_start && !req_valid_r && (i_cur_ctx == ctx_r)
-                  && (req_row_r < blocks_y_r) && (req_row_r <= high_row_r) && ring_room
-                  && (32'(outstanding_r) < MAX_OUTSTANDING) && commit_ok;
+                  && (req_row_r < blocks_y_r) && (req_row_r <= high_row_r) && ring_room && pos_free
+                  && (32'(outstanding) < MAX_OUTSTANDING) && commit_ok;
   assign req_take = o_rd_req_valid && i_rd_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -233,11 +246,12 @@ module vtnr_composer_band
 
   always_ff @(posedge i_clk) begin
     if (req_issue) begin
-      req_r.addr  <= base_r + ADDR_W'({req_start_r[INDEX_W-1:1], 5'b00000});
-      req_r.beats <= REQ_BEATS_W'((32'(blocks_x_r) + 32'(req_start_r[0]) + 32'd1) >> 1);
-      req_r.ctx   <= ctx_r;
-      req_r.frame <= frame_r;
-      req_r.slot  <= slot_r;
+      req_r.addr     <= base_r + ADDR_W'({req_start_r[INDEX_W-1:1], 5'b00000});
+      req_r.beats    <= REQ_BEATS_W'((32'(blocks_x_r) + 32'(req_start_r[0]) + 32'd1) >> 1);
+      req_r.ctx      <= ctx_r;
+      req_r.frame    <= frame_r;
+      req_r.slot     <= slot_r;
+      req_sent_row_r <= req_row_r;
     end
   end
 
@@ -257,51 +271,62 @@ module vtnr_composer_band
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      outstanding_r <= '0;
-    end else begin
-      outstanding_r <= outstanding_r + OUT_W'(req_issue) - OUT_W'(beat_valid_r && beat_last_r);
-    end
-  end
+  // reads in flight, oldest first
+  assign pending_in.pos = req_pos;
+  assign pending_in.odd = req_start_r[0];
+  assign beat_end       = beat_valid_r && beat_last_r;
+
+  vtnr_fifo #(
+      .WIDTH($bits(pending_t)),
+      .DEPTH(MAX_OUTSTANDING)
+  ) u_pending (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(req_issue),
+      .o_ready(pending_ready),
+      .i_data (pending_in),
+      .o_valid(fill_valid),
+      .i_ready(beat_end),
+      .o_data (fill),
+      .o_count(outstanding)
+  );
 
   // ===========================================================================
   // Ring state
   // ===========================================================================
 
+  // Rows are keyed by row and frame, so a frame start leaves the ring as it
+  // is and the previous frame's reads complete into their own positions.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r <= '0;
       done_r      <= '0;
       failed_r    <= '0;
-    end else if (i_start) begin
-      tag_valid_r <= '0;
-      done_r      <= '0;
-      failed_r    <= '0;
     end else begin
-      if (beat_valid_r && beat_last_r) begin
-        done_r[RING_W'(fill_row_r)] <= 1'b1;
+      if (beat_end) begin
+        done_r[fill.pos] <= 1'b1;
         if (fill_error_r || beat_error_r) begin
-          failed_r[RING_W'(fill_row_r)] <= 1'b1;
+          failed_r[fill.pos] <= 1'b1;
         end
       end
       if (req_issue) begin
-        tag_valid_r[RING_W'(req_row_r)] <= 1'b1;
-        done_r[RING_W'(req_row_r)]      <= 1'b0;
-        failed_r[RING_W'(req_row_r)]    <= slot_fail;
+        tag_valid_r[req_pos] <= 1'b1;
+        done_r[req_pos]      <= 1'b0;
+        failed_r[req_pos]    <= slot_fail;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (req_issue) begin
-      tag_r[RING_W'(req_row_r)] <= req_row_r;
+      tag_r[req_pos]       <= req_row_r;
+      tag_frame_r[req_pos] <= frame_r;
     end
   end
 
   assign query_pos = RING_W'(i_query_ey);
   assign o_query_ready  = tag_valid_r[query_pos] && done_r[query_pos]
-                       && (tag_r[query_pos] == i_query_ey);
+                       && (tag_r[query_pos] == i_query_ey) && (tag_frame_r[query_pos] == frame_r);
   assign o_query_failed = failed_r[query_pos];
 
   // ===========================================================================
@@ -326,19 +351,10 @@ module vtnr_composer_band
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_row_r   <= '0;
-      fill_start_r <= '0;
-      fill_beat_r  <= '0;
-      fill_error_r <= 1'b0;
-    end else if (i_start) begin
-      fill_row_r   <= '0;
-      fill_start_r <= '0;
       fill_beat_r  <= '0;
       fill_error_r <= 1'b0;
     end else if (beat_valid_r) begin
       if (beat_last_r) begin
-        fill_row_r   <= fill_row_r + 1'b1;
-        fill_start_r <= fill_start_r + INDEX_W'(blocks_x_r);
         fill_beat_r  <= '0;
         fill_error_r <= 1'b0;
       end else begin
@@ -355,7 +371,7 @@ module vtnr_composer_band
   // Even block columns go to bank 0 and odd ones to bank 1. A row that starts
   // on an odd entry has its first column in the upper half of its first beat,
   // and the lower half of that beat belongs to the row above.
-  assign fill_odd = fill_start_r[0];
+  assign fill_odd = fill.odd;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // reference index 3 and the reserved bytes are not kept
@@ -375,11 +391,11 @@ module vtnr_composer_band
     high_entry      = field_entry_t'(beat_data_r[2*ENTRY_W-1:ENTRY_W]);
 
     bank_wr[0]      = beat_valid_r;
-    bank_wr_addr[0] = {RING_W'(fill_row_r), fill_beat_r};
+    bank_wr_addr[0] = {fill.pos, fill_beat_r};
     bank_wr_data[0] = fill_odd ? reduce(high_entry) : reduce(low_entry);
 
     bank_wr[1]      = beat_valid_r && !(fill_odd && (fill_beat_r == '0));
-    bank_wr_addr[1] = {RING_W'(fill_row_r), fill_beat_r - COL_W'(fill_odd)};
+    bank_wr_addr[1] = {fill.pos, fill_beat_r - COL_W'(fill_odd)};
     bank_wr_data[1] = fill_odd ? reduce(low_entry) : reduce(high_entry);
   end
 
@@ -415,7 +431,7 @@ module vtnr_composer_band
 `ifndef SYNTHESIS
   a_read_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req_valid |-> i_slot_commit[o_rd_req.slot].field_rows > (req_row_r - 1'b1));
+    o_rd_req_valid |-> i_slot_commit[o_rd_req.slot].field_rows > req_sent_row_r);
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
@@ -428,14 +444,14 @@ module vtnr_composer_band
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid |-> o_rd_req.addr[4:0] == '0);
   a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> fill_valid);
   a_outstanding_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= MAX_OUTSTANDING);
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
-  a_ring_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding) <= MAX_OUTSTANDING);
+  a_pending_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_issue |-> pending_ready);
+  a_fill_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(req_row_r - fill_row_r) <= MAX_OUTSTANDING);
+    beat_valid_r |-> tag_valid_r[fill.pos] && !done_r[fill.pos]);
 `endif
 
 endmodule

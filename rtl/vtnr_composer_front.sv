@@ -20,7 +20,6 @@ module vtnr_composer_front
     output logic        [FRAME_W-1:0] o_band_frame,
     output logic        [ SLOT_W-1:0] o_band_slot,
     output logic        [ ADDR_W-1:0] o_band_base,
-    input  logic                      i_band_idle,
     output logic        [  CTX_W-1:0] o_cur_ctx,
     output logic        [   BY_W-1:0] o_cur_by,
     output logic        [   BY_W-1:0] o_query_ey,
@@ -37,12 +36,12 @@ module vtnr_composer_front
     output logic        [NUM_REFS-2:0] o_post_valid,
     input  logic        [NUM_REFS-2:0] i_post_ready,
     output cache_post_t [NUM_REFS-2:0] o_post,
+    input  handle_t     [NUM_REFS-2:0] i_post_handle,
 
     // blocks to the refine stage
     output logic                 o_item_valid,
     input  logic                 i_item_ready,
     output desc_t                o_item_desc,
-    output logic                 o_item_left,   // predictors from the left block
     output vec_t  [NUM_REFS-2:0] o_item_pred
 );
 
@@ -50,60 +49,78 @@ module vtnr_composer_front
   // Types
   // ===========================================================================
 
+  localparam int unsigned REFINED = NUM_REFS - 1;
   localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned WIDE_W = VEC_W + 3;  // four times a vector component
+  localparam int unsigned SUBST_W = VEC_W + 4;  // a coarse component in quarter pixels
 
   typedef logic signed [POS_W-1:0] pos_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [SUBST_W-1:0] subst_t;
 
   typedef enum logic [2:0] {
     ST_EVAL,
-    ST_CENTRE,
     ST_WAIT,
     ST_READ,
-    ST_PUSH
+    ST_ISSUE,
+    ST_POST
   } state_e;
 
   // ===========================================================================
   // Declarations
   // ===========================================================================
 
-  state_e                     state_r;
-  logic                       desc_valid_r;
-  desc_t                      desc_r;
+  state_e                    state_r;
+  logic                      desc_valid_r;
+  desc_t                     desc_r;
+  vec_t                      v1_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the front reads the size, range, slots and reference count of a context
-  ctx_t                       ctx;
+  // the front reads the size, range, slots and references of a context
+  ctx_t                      ctx;
+  ctx_t                      ctx_in;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       frame_first;
-  logic                       bypass;
-  logic                       take;
-  logic                       push;
+  logic                      frame_first;
+  logic                      bypass;
+  logic                      take;
+  logic                      push;
+  logic                      row_failed_now;
 
-  logic        [ NUM_CTX-1:0] sticky_r;
-  logic                       left_r;
-  logic                       field_failed_r;
-  logic        [    BX_W-1:0] ex_r;
-  logic        [    BY_W-1:0] ey_r;
-  pos_t                       centre_x;
-  pos_t                       centre_y;
-  vec_t        [NUM_REFS-2:0] pred_r;
-  vec_t        [NUM_REFS-2:0] pred;
-  wide_t                      limit;
+  // substitute v1
+  logic        [NUM_CTX-1:0] row_v1_valid_r;
+  vec_t        [NUM_CTX-1:0] row_v1_r;
+  vec_t                      v1_in;
 
-  logic        [NUM_REFS-2:0] post_valid_r;
-  cache_post_t [NUM_REFS-2:0] post_r;
+  // field lookup
+  logic        [NUM_CTX-1:0] sticky_r;
+  logic                      row_failed_r;
+  logic                      field_failed_r;
+  logic        [   BX_W-1:0] ex_r;
+  logic        [   BY_W-1:0] ey_r;
+  pos_t                      centre_x;
+  pos_t                      centre_y;
+  vec_t        [REFINED-1:0] pred_r;
+  vec_t        [REFINED-1:0] pred;
+  wide_t                     limit;
+
+  // posts
+  logic        [REFINED-1:0] refs_avail;
+  logic        [REFINED-1:0] post_valid_r;
+  cache_post_t [REFINED-1:0] post_r;
+  logic        [REFINED-1:0] posted_r;
+  handle_t     [REFINED-1:0] handle_r;
 
   // ===========================================================================
   // Descriptor register
   // ===========================================================================
 
-  assign o_desc_ready = !desc_valid_r;
+  assign push         = o_item_valid && i_item_ready;
+  assign o_desc_ready = !desc_valid_r || push;
   assign take         = i_desc_valid && o_desc_ready;
-  assign push         = (state_r == ST_PUSH) && i_item_ready;
   assign ctx          = i_ctx_table[desc_r.ctx];
+  assign ctx_in       = i_ctx_table[i_desc.ctx];
   assign frame_first  = (desc_r.bx == '0) && (desc_r.by == '0);
   assign bypass       = ctx.num_refs < 3'd2;
+  assign refs_avail   = bypass ? '0 : ctx.ref_avail[NUM_REFS-1:1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,6 +135,64 @@ module vtnr_composer_front
   always_ff @(posedge i_clk) begin
     if (take) begin
       desc_r <= i_desc;
+      v1_r   <= v1_in;
+    end
+  end
+
+  // ===========================================================================
+  // Substitute v1
+  // ===========================================================================
+
+  function automatic vec_comp_t clamp_v1(input subst_t value, input subst_t bound);
+    if (value > bound) begin
+      return VEC_W'(bound);
+    end else if (value < -bound) begin
+      return VEC_W'(-bound);
+    end else begin
+      return VEC_W'(value);
+    end
+  endfunction
+
+  // A lost v1 takes the last good v1 of its row, then the coarse vector in
+  // quarter pixels, then zero. Every v1 is clamped, which leaves a fine
+  // result unchanged.
+  always_comb begin
+    subst_t bound;
+    subst_t vx;
+    subst_t vy;
+    bound = subst_t'({ctx_in.cfg.search_range, 2'b00});
+    if (!i_desc.v1_lost) begin
+      vx = subst_t'(i_desc.vec[0].x);
+      vy = subst_t'(i_desc.vec[0].y);
+    end else if (row_v1_valid_r[i_desc.ctx] && (i_desc.bx != '0)) begin
+      vx = subst_t'(row_v1_r[i_desc.ctx].x);
+      vy = subst_t'(row_v1_r[i_desc.ctx].y);
+    end else if (!i_desc.coarse_lost) begin
+      vx = subst_t'(i_desc.coarse.x) <<< 4;
+      vy = subst_t'(i_desc.coarse.y) <<< 4;
+    end else begin
+      vx = '0;
+      vy = '0;
+    end
+    v1_in.x = clamp_v1(vx, bound);
+    v1_in.y = clamp_v1(vy, bound);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_v1_valid_r <= '0;
+    end else if (take) begin
+      if (!i_desc.v1_lost) begin
+        row_v1_valid_r[i_desc.ctx] <= 1'b1;
+      end else if (i_desc.bx == '0) begin
+        row_v1_valid_r[i_desc.ctx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && !i_desc.v1_lost) begin
+      row_v1_r[i_desc.ctx] <= i_desc.vec[0];
     end
   end
 
@@ -125,12 +200,11 @@ module vtnr_composer_front
   // Sequence
   // ===========================================================================
 
-  // The band restarts at the first block of every frame that composes, once
-  // the previous frame's reads have all returned.
-  assign o_band_start = desc_valid_r && (state_r == ST_EVAL) && !bypass && frame_first
-                     && i_band_idle;
+  // The band restarts at the first block of every frame that composes, and
+  // keys its rows by frame, so the previous frame's reads need not drain.
+  assign o_band_start = desc_valid_r && (state_r == ST_EVAL) && !bypass && frame_first;
   assign o_band_frame = ctx.frame;
-  assign o_band_slot = ctx.ref_slot[0];
+  assign o_band_slot  = ctx.ref_slot[0];
   always_comb begin
     logic [PAGE_W-1:0] base;
     base = ctx.cfg.slot_base[0];
@@ -142,12 +216,13 @@ module vtnr_composer_front
     o_band_base = {base + PAGE_W'(ctx.geom.field_offset), PAGE_BITS'(0)};
   end
 
-  assign o_cur_ctx  = desc_r.ctx;
-  assign o_cur_by   = desc_r.by;
+  assign o_cur_ctx      = desc_r.ctx;
+  assign o_cur_by       = desc_r.by;
 
-  assign o_query_ey = ey_r;
-  assign o_entry_rd = (state_r == ST_WAIT) && !left_r && i_query_ready && !i_query_failed;
-  assign o_entry_ex = ex_r;
+  assign o_query_ey     = ey_r;
+  assign row_failed_now = (state_r == ST_WAIT) && i_query_ready && i_query_failed;
+  assign o_entry_rd     = (state_r == ST_WAIT) && i_query_ready && !i_query_failed;
+  assign o_entry_ex     = ex_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,24 +231,18 @@ module vtnr_composer_front
       case (state_r)
         ST_EVAL: begin
           if (desc_valid_r) begin
-            if (bypass) begin
-              state_r <= ST_PUSH;
-            end else if (!frame_first || i_band_idle) begin
-              state_r <= ST_CENTRE;
-            end
+            state_r <= bypass ? ST_POST : ST_WAIT;
           end
         end
-        ST_CENTRE: state_r <= ST_WAIT;
         ST_WAIT: begin
-          if (left_r) begin
-            state_r <= ST_PUSH;
-          end else if (i_query_ready) begin
-            state_r <= i_query_failed ? ST_PUSH : ST_READ;
+          if (i_query_ready) begin
+            state_r <= ST_READ;
           end
         end
-        ST_READ:   state_r <= ST_PUSH;
+        ST_READ:  state_r <= ST_ISSUE;
+        ST_ISSUE: state_r <= ST_POST;
         default: begin
-          if (i_item_ready) begin
+          if (push) begin
             state_r <= ST_EVAL;
           end
         end
@@ -185,22 +254,24 @@ module vtnr_composer_front
   // Field failure
   // ===========================================================================
 
+  // A failed field row clears the flags of its own entry, and charges
+  // reference 1 for the rest of the frame.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sticky_r <= '0;
     end else if (o_band_start) begin
       sticky_r[desc_r.ctx] <= 1'b0;
-    end else if ((state_r == ST_WAIT) && !left_r && i_query_ready && i_query_failed) begin
+    end else if (row_failed_now) begin
       sticky_r[desc_r.ctx] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_CENTRE) begin
-      left_r         <= desc_r.failed[0] || sticky_r[desc_r.ctx];
-      field_failed_r <= sticky_r[desc_r.ctx];
-    end else if ((state_r == ST_WAIT) && !left_r && i_query_ready && i_query_failed) begin
-      left_r         <= 1'b1;
+    if (state_r == ST_EVAL) begin
+      row_failed_r   <= 1'b0;
+      field_failed_r <= sticky_r[desc_r.ctx] && !frame_first;
+    end else if (row_failed_now) begin
+      row_failed_r   <= 1'b1;
       field_failed_r <= 1'b1;
     end
   end
@@ -221,11 +292,11 @@ module vtnr_composer_front
 
   always_comb begin
     if (ctx.cfg.block16) begin
-      centre_x = pos_t'({desc_r.bx, 4'b0000}) + pos_t'(8) + (pos_t'(desc_r.vec[0].x) >>> 2);
-      centre_y = pos_t'({desc_r.by, 4'b0000}) + pos_t'(8) + (pos_t'(desc_r.vec[0].y) >>> 2);
+      centre_x = pos_t'({desc_r.bx, 4'b0000}) + pos_t'(8) + (pos_t'(v1_r.x) >>> 2);
+      centre_y = pos_t'({desc_r.by, 4'b0000}) + pos_t'(8) + (pos_t'(v1_r.y) >>> 2);
     end else begin
-      centre_x = pos_t'({desc_r.bx, 3'b000}) + pos_t'(4) + (pos_t'(desc_r.vec[0].x) >>> 2);
-      centre_y = pos_t'({desc_r.by, 3'b000}) + pos_t'(4) + (pos_t'(desc_r.vec[0].y) >>> 2);
+      centre_x = pos_t'({desc_r.bx, 3'b000}) + pos_t'(4) + (pos_t'(v1_r.x) >>> 2);
+      centre_y = pos_t'({desc_r.by, 3'b000}) + pos_t'(4) + (pos_t'(v1_r.y) >>> 2);
     end
     centre_x = clamp_pos(centre_x, ctx.cfg.width);
     centre_y = clamp_pos(centre_y, ctx.cfg.height);
@@ -254,15 +325,17 @@ module vtnr_composer_front
 
   assign limit = wide_t'({ctx.cfg.search_range, 2'b00});
 
+  // Frame t-1's vector to its index k-2 points to frame t-k as well, so it
+  // adds to v1 directly. A failed row reads as an entry with every flag clear.
   always_comb begin
     wide_t v1x;
     wide_t v1y;
     wide_t px;
     wide_t py;
-    v1x = wide_t'(desc_r.vec[0].x);
-    v1y = wide_t'(desc_r.vec[0].y);
-    for (int index = 0; index < NUM_REFS - 1; index++) begin
-      if (i_entry.valid[index]) begin
+    v1x = wide_t'(v1_r.x);
+    v1y = wide_t'(v1_r.y);
+    for (int index = 0; index < REFINED; index++) begin
+      if (i_entry.valid[index] && !row_failed_r) begin
         px = v1x + wide_t'(i_entry.vec[index].x);
         py = v1y + wide_t'(i_entry.vec[index].y);
       end else begin
@@ -277,44 +350,41 @@ module vtnr_composer_front
   always_ff @(posedge i_clk) begin
     if (state_r == ST_READ) begin
       pred_r <= pred;
-    end else if (state_r == ST_CENTRE) begin
+    end else if (state_r == ST_EVAL) begin
       pred_r <= '0;
     end
   end
 
   // ===========================================================================
-  // Items
-  // ===========================================================================
-
-  always_comb begin
-    o_item_desc = desc_r;
-    if (!bypass) begin
-      o_item_desc.failed[0] = desc_r.failed[0] || field_failed_r;
-    end
-  end
-
-  assign o_item_valid = (state_r == ST_PUSH);
-  assign o_item_left  = !bypass && left_r;
-  assign o_item_pred  = pred_r;
-
-  // ===========================================================================
   // Window posts
   // ===========================================================================
 
-  // A post that finds the previous one still waiting is dropped, since posts
-  // are only hints and the descriptor must not wait for them.
+  // Every present reference is posted, and each post is held until its cache
+  // takes it, so the block leaves with a handle for each one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       post_valid_r <= '0;
+    end else if (state_r == ST_ISSUE) begin
+      post_valid_r <= refs_avail;
     end else begin
-      for (int index = 0; index < NUM_REFS - 1; index++) begin
-        if (post_valid_r[index] && i_post_ready[index]) begin
-          post_valid_r[index] <= 1'b0;
-        end
-        if (push && !bypass && !left_r && (32'(ctx.num_refs) >= index + 2)
-            && (!post_valid_r[index] || i_post_ready[index])) begin
-          post_valid_r[index] <= 1'b1;
-        end
+      post_valid_r <= post_valid_r & ~i_post_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_EVAL) begin
+      posted_r <= '0;
+    end else if (state_r == ST_ISSUE) begin
+      posted_r <= refs_avail;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < REFINED; index++) begin
+      if (state_r == ST_EVAL) begin
+        handle_r[index] <= '0;
+      end else if (post_valid_r[index] && i_post_ready[index]) begin
+        handle_r[index] <= i_post_handle[index];
       end
     end
   end
@@ -330,12 +400,12 @@ module vtnr_composer_front
     size     = pos_t'(block_pixels(ctx.cfg.block16));
     origin_x = ctx.cfg.block16 ? pos_t'({desc_r.bx, 4'b0000}) : pos_t'({desc_r.bx, 3'b000});
     origin_y = ctx.cfg.block16 ? pos_t'({desc_r.by, 4'b0000}) : pos_t'({desc_r.by, 3'b000});
-    for (int index = 0; index < NUM_REFS - 1; index++) begin
+    for (int index = 0; index < REFINED; index++) begin
       low_x  = (pos_t'(pred_r[index].x) - pos_t'(1)) >>> 2;
       low_y  = (pos_t'(pred_r[index].y) - pos_t'(1)) >>> 2;
       high_x = (pos_t'(pred_r[index].x) + pos_t'(1)) >>> 2;
       high_y = (pos_t'(pred_r[index].y) + pos_t'(1)) >>> 2;
-      if (push && (!post_valid_r[index] || i_post_ready[index])) begin
+      if (state_r == ST_ISSUE) begin
         post_r[index].ctx    <= desc_r.ctx;
         post_r[index].x0     <= origin_x + low_x;
         post_r[index].y0     <= origin_y + low_y;
@@ -349,45 +419,77 @@ module vtnr_composer_front
   assign o_post       = post_r;
 
   // ===========================================================================
+  // Items
+  // ===========================================================================
+
+  always_comb begin
+    o_item_desc = desc_r;
+    if (!bypass) begin
+      o_item_desc.failed[0] = desc_r.failed[0] || field_failed_r;
+    end
+    o_item_desc.posted[NUM_REFS-1:1] = posted_r;
+    o_item_desc.handle[NUM_REFS-1:1] = handle_r;
+  end
+
+  assign o_item_valid = (state_r == ST_POST) && (post_valid_r == '0);
+  assign o_item_pred  = pred_r;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_item_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_item_valid && !i_item_ready |=> o_item_valid && $stable(
-      o_item_desc
-  ) && $stable(
-      o_item_left
-  ) && $stable(
-      o_item_pred
-  ));
-  for (genvar index = 0; index < NUM_REFS - 1; index++) begin : g_post_check
-    a_post_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_post_valid[index] && !i_post_ready[index] |=>
-        o_post_valid[index] && $stable(
-        o_post[index]
-    ));
-    a_pred_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_item_valid && !o_item_left && !bypass |->
-        (wide_t'(o_item_pred[index].x) <= limit) && (wide_t'(o_item_pred[index].x) >= -limit)
-        && (wide_t'(o_item_pred[index].y) <= limit) && (wide_t'(o_item_pred[index].y) >= -limit));
-  end
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_desc_valid && !o_desc_ready |=> i_desc_valid && $stable(
       i_desc
   ));
+  a_v1_lost_charged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_desc_valid && i_desc.v1_lost |-> i_desc.failed[0]);
+  a_coarse_lost_v1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_desc_valid && i_desc.coarse_lost |-> i_desc.v1_lost);
+  a_item_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      o_item_desc
+  ) && $stable(
+      o_item_pred
+  ));
+  a_item_after_posts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_item_valid |-> (o_post_valid == '0)
+      && (o_item_desc.posted[NUM_REFS-1:1] == refs_avail));
   a_v1_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_CENTRE) && !desc_r.failed[0] |->
-      (wide_t'(desc_r.vec[0].x) <= limit) && (wide_t'(desc_r.vec[0].x) >= -limit)
-      && (wide_t'(desc_r.vec[0].y) <= limit) && (wide_t'(desc_r.vec[0].y) >= -limit));
+    desc_valid_r && !bypass |->
+      (wide_t'(v1_r.x) <= limit) && (wide_t'(v1_r.x) >= -limit)
+      && (wide_t'(v1_r.y) <= limit) && (wide_t'(v1_r.y) >= -limit));
   a_entry_resident :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_entry_rd |-> i_query_ready && !i_query_failed);
+  for (genvar index = 0; index < REFINED; index++) begin : g_post_check
+    a_post_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_post_valid[index] && !i_post_ready[index] |=>
+        o_post_valid[index] && $stable(
+        o_post[index]
+    ));
+    a_post_in_block :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_post_valid[index] |-> (state_r == ST_POST) && refs_avail[index]);
+    a_handle_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_post_valid[index] && i_post_ready[index] |=> handle_r[index] == $past(
+        i_post_handle[index]
+    ));
+    a_pred_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_item_valid && !bypass |->
+        (wide_t'(o_item_pred[index].x) <= limit) && (wide_t'(o_item_pred[index].x) >= -limit)
+        && (wide_t'(o_item_pred[index].y) <= limit) && (wide_t'(o_item_pred[index].y) >= -limit));
+  end
 `endif
 
 endmodule

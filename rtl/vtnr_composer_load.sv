@@ -14,11 +14,7 @@ module vtnr_composer_load
     input  logic                 i_item_valid,
     output logic                 o_item_ready,
     input  desc_t                i_item_desc,
-    input  logic                 i_item_left,
     input  vec_t  [NUM_REFS-2:0] i_item_pred,
-
-    // final vectors of the last finished block
-    input vec_t [NUM_REFS-2:0] i_left_vec,
 
     // slots handed to the engine, in order
     output logic      [         1:0] o_slot_ready,
@@ -103,7 +99,6 @@ module vtnr_composer_load
   ctx_t                                       ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       start;
-  logic                                       left_wait;
   logic                                       done;
 
   // block being loaded
@@ -142,11 +137,7 @@ module vtnr_composer_load
   // ===========================================================================
 
   assign ctx = i_ctx_table[i_item_desc.ctx];
-
-  // A block whose predictors come from its left neighbour waits until that
-  // neighbour has finished in the engine.
-  assign left_wait = i_item_left && (i_item_desc.bx != '0) && (full_r != '0);
-  assign start = (state_r == ST_IDLE) && i_item_valid && !full_r[load_slot_r] && !left_wait;
+  assign start = (state_r == ST_IDLE) && i_item_valid && !full_r[load_slot_r];
   assign o_item_ready = start;
   assign done = (state_r == ST_LOAD) && lb_done && (ref_done == '1);
 
@@ -187,15 +178,7 @@ module vtnr_composer_load
                                     : pos_t'({i_item_desc.bx, 3'b000});
       origin_y_r <= ctx.cfg.block16 ? pos_t'({i_item_desc.by, 4'b0000})
                                     : pos_t'({i_item_desc.by, 3'b000});
-      for (int index = 0; index < REFINED; index++) begin
-        if (!i_item_left) begin
-          pred_r[index] <= i_item_pred[index];
-        end else if (i_item_desc.bx == '0) begin
-          pred_r[index] <= '0;
-        end else begin
-          pred_r[index] <= i_left_vec[index];
-        end
-      end
+      pred_r <= i_item_pred;
     end
   end
 
@@ -290,6 +273,7 @@ module vtnr_composer_load
     assign active = (state_r == ST_LOAD) && (3'(index) < refs_r);
 
     assign o_cache_req_valid[index] = active && (req_line_r[index] < window_lines[index]);
+    assign o_cache_req[index].handle = desc_r.handle[index+1];
     assign o_cache_req[index].ctx = desc_r.ctx;
     assign o_cache_req[index].x     = origin_x_r + pos_t'(low_x[index])
                                     + (req_part_r[index] ? pos_t'(SEG_PIXELS) : pos_t'(0));
@@ -378,6 +362,9 @@ module vtnr_composer_load
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  wide_t limit;
+  assign limit = wide_t'({ctx.cfg.search_range, 2'b00});
+
   a_lb_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lb_req_valid && !i_lb_req_ready |=> o_lb_req_valid && $stable(
@@ -393,6 +380,14 @@ module vtnr_composer_load
         o_cache_req_valid[index] && $stable(
         o_cache_req[index]
     ));
+    a_read_posted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cache_req_valid[index] |-> desc_r.posted[index+1]);
+    a_pred_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && (3'(index) + 3'd2 <= ctx.num_refs) |->
+        (wide_t'(i_item_pred[index].x) <= limit) && (wide_t'(i_item_pred[index].x) >= -limit)
+        && (wide_t'(i_item_pred[index].y) <= limit) && (wide_t'(i_item_pred[index].y) >= -limit));
     a_cache_rsp_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cache_rsp_valid[index] |-> (state_r == ST_LOAD)
@@ -402,9 +397,10 @@ module vtnr_composer_load
   end
   a_slot_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_free |-> full_r[i_slot_sel]);
-  a_left_ready :
+  a_refs_posted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start && i_item_left && (i_item_desc.bx != '0) |-> full_r == '0);
+    start && (ctx.num_refs >= 3'd2) |->
+      (i_item_desc.posted[NUM_REFS-1:1] == ctx.ref_avail[NUM_REFS-1:1]));
 `endif
 
 endmodule

@@ -21,7 +21,6 @@ module vtnr_composer_refine
     input  vec_comp_t [NUM_REFS-2:0] i_slot_low_y,
     input  logic                     i_slot_block16,
     input  logic      [ RANGE_W-1:0] i_slot_range,
-    output vec_t      [NUM_REFS-2:0] o_left_vec,
 
     // buffer writes
     input logic                                                 i_cur_wr,
@@ -128,7 +127,6 @@ module vtnr_composer_refine
 
   // results
   logic         [  NUM_CTX-1:0][  REFINED-1:0]                  sticky_r;
-  vec_t         [  REFINED-1:0]                                 left_vec_r;
   logic                                                         out_valid_r;
   desc_t                                                        out_r;
   logic                                                         out_free;
@@ -436,20 +434,6 @@ module vtnr_composer_refine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      left_vec_r <= '0;
-    end else if (finish && !i_slot_bypass) begin
-      for (int index = 0; index < REFINED; index++) begin
-        if (3'(index) < i_slot_refs) begin
-          left_vec_r[index] <= best_vec_r[index];
-        end
-      end
-    end
-  end
-
-  assign o_left_vec = left_vec_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else if (finish) begin
       out_valid_r <= 1'b1;
@@ -496,6 +480,17 @@ module vtnr_composer_refine
   a_winner_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     finish && !i_slot_bypass |-> (best_valid_r | ~REFINED'((1 << i_slot_refs) - 1)) == '1);
+  a_refs_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    finish && !i_slot_bypass |->
+      (i_slot_desc.posted[NUM_REFS-1:1] | ~REFINED'((1 << i_slot_refs) - 1)) == '1);
+  for (genvar index = 0; index < REFINED; index++) begin : g_best_check
+    a_best_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      finish && !i_slot_bypass && (3'(index) < i_slot_refs) |->
+        (wide_t'(best_vec_r[index].x) <= limit) && (wide_t'(best_vec_r[index].x) >= -limit)
+        && (wide_t'(best_vec_r[index].y) <= limit) && (wide_t'(best_vec_r[index].y) >= -limit));
+  end
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(

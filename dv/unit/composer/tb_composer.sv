@@ -42,6 +42,7 @@ module tb_composer;
   logic         [  REFINED-1:0] post_valid;
   logic         [  REFINED-1:0] post_ready = '0;
   cache_post_t  [  REFINED-1:0] post;
+  handle_t      [  REFINED-1:0] post_handle = '0;
 
   logic                         lb_req_valid;
   logic                         lb_req_ready = 1'b0;
@@ -78,6 +79,7 @@ module tb_composer;
       .o_post_valid     (post_valid),
       .i_post_ready     (post_ready),
       .o_post           (post),
+      .i_post_handle    (post_handle),
       .o_lb_req_valid   (lb_req_valid),
       .i_lb_req_ready   (lb_req_ready),
       .o_lb_req         (lb_req),
@@ -112,6 +114,12 @@ module tb_composer;
   int          field_error_percent;  // per hundred field beats
   int          slot_fail_row;  // -1: no failed slot
   int          fine_fail_block;  // block index from which failed[0] comes in, -1: never
+  string       lost_mode;  // which blocks lose v1: none, mid, start, all or random
+  int          lost_percent;  // chance of a lost v1 where lost_mode allows one
+  int          lost_run;  // blocks lost at the start of each row in mode start
+  int          band_lost_percent;  // chance that a lost v1 also lost its band lines
+  int          field_fail_row;  // one field row of frame t-1 failed by a read, -1: none
+  int          handle_limit;  // window table entries of each stand-in cache
   bit          slow_commit;
   bit          perf;
   int          refs_of_frame                                                            [$];
@@ -149,9 +157,22 @@ module tb_composer;
 
   band_req_t   band_expect_q    [       $];
 
-  desc_t       expect_q         [       $];
-  cache_post_t post_expect_q    [ REFINED] [$];
-  cache_req_t  read_expect_q    [ REFINED] [$];
+  typedef struct {
+    cache_req_t req;
+    int         seq;
+  } read_expect_t;
+
+  typedef struct {
+    cache_post_t post;
+    int          seq;
+  } post_expect_t;
+
+  desc_t        expect_q         [       $];
+  int           expect_seq_q     [       $];
+  post_expect_t post_expect_q    [ REFINED] [$];
+  read_expect_t read_expect_q    [ REFINED] [$];
+  handle_t      handle_of        [ REFINED] [int];  // handle given to the post of block seq
+  int           seq_total = 0;
   int          blocks_total = 0;
   int          blocks_out = 0;
   int          posts_seen = 0;
@@ -295,6 +316,9 @@ module tb_composer;
       if ($urandom_range(0, 99) < field_error_percent) begin
         dram_error[(field_base>>5)+longint'(entry/2)] = 1'b1;
       end
+      if (field_fail_row >= 0 && entry / blocks_x == field_fail_row) begin
+        dram_error[(field_base>>5)+longint'(entry/2)] = 1'b1;
+      end
     end
 
     slot_commit[ref_slot0] = '0;
@@ -331,8 +355,9 @@ module tb_composer;
     ctx_table[ctx_index] = ctx;
   endtask
 
-  // Expected outputs and posts of one frame, from the specification's rules
-  task automatic model_frame(input int index, input ctx_t ctx, input desc_t descs[$]);
+  // Expected outputs, posts and reads of one frame, from the specification's rules
+  task automatic model_frame(input int index, input ctx_t ctx, input desc_t descs[$],
+                             input int first_seq);
     int ctx_index = index % NUM_CTX;
     int blocks_x = int'(ctx.geom.blocks_x);
     int refs = int'(ctx.num_refs);
@@ -340,60 +365,67 @@ module tb_composer;
     longint unsigned field_base;
     bit field_sticky = 1'b0;
     bit window_sticky[REFINED];
-    int left_x[REFINED];
-    int left_y[REFINED];
+    bit good_valid = 1'b0;
+    int good_x = 0;
+    int good_y = 0;
     int limit = 4 * range;
 
     field_base = {ctx.cfg.slot_base[ref_slot0] + PAGE_W'(ctx.geom.field_offset), 12'b0};
-    foreach (window_sticky[k]) begin
-      window_sticky[k] = 1'b0;
-      left_x[k] = 0;
-      left_y[k] = 0;
-    end
+    foreach (window_sticky[k]) window_sticky[k] = 1'b0;
 
     foreach (descs[n]) begin
       desc_t desc = descs[n];
       desc_t want = desc;
       int bx = int'(desc.bx);
       int by = int'(desc.by);
-      int v1x = int'(desc.vec[0].x);
-      int v1y = int'(desc.vec[0].y);
-      bit left;
+      int seq = first_seq + n;
+      int base_x;
+      int base_y;
       int pred_x[REFINED];
       int pred_y[REFINED];
 
+      // last good v1 of the row
+      if (bx == 0) good_valid = 1'b0;
+      if (!desc.v1_lost) begin
+        base_x = int'(desc.vec[0].x);
+        base_y = int'(desc.vec[0].y);
+        good_valid = 1'b1;
+        good_x = base_x;
+        good_y = base_y;
+      end else if (good_valid) begin
+        base_x = good_x;
+        base_y = good_y;
+      end else if (!desc.coarse_lost) begin
+        base_x = 16 * int'(desc.coarse.x);
+        base_y = 16 * int'(desc.coarse.y);
+      end else begin
+        base_x = 0;
+        base_y = 0;
+      end
+      base_x = clamp_value(base_x, -limit, limit);
+      base_y = clamp_value(base_y, -limit, limit);
+
       if (refs >= 2) begin
-        // field lookup
-        if (!desc.failed[0] && !field_sticky) begin
-          int cx = clamp_value(bx * block + block / 2 + floor4(v1x), 0, width - 1);
-          int cy = clamp_value(by * block + block / 2 + floor4(v1y), 0, height - 1);
-          int ex = cx / block;
-          int ey = cy / block;
-          if (field_row_failed(field_base, blocks_x, ey)) begin
-            field_sticky = 1'b1;
+        // field lookup, every flag clear in a failed row
+        int cx = clamp_value(bx * block + block / 2 + floor4(base_x), 0, width - 1);
+        int cy = clamp_value(by * block + block / 2 + floor4(base_y), 0, height - 1);
+        int ex = cx / block;
+        int ey = cy / block;
+        bit row_failed = field_row_failed(field_base, blocks_x, ey);
+        field_entry_t entry = field_entry(field_base, blocks_x, ex, ey);
+        if (row_failed) field_sticky = 1'b1;
+        for (int k = 0; k < REFINED; k++) begin
+          if (!row_failed && entry.valid[k]) begin
+            pred_x[k] = base_x + int'(entry.vec[k].x);
+            pred_y[k] = base_y + int'(entry.vec[k].y);
           end else begin
-            field_entry_t entry = field_entry(field_base, blocks_x, ex, ey);
-            for (int k = 0; k < REFINED; k++) begin
-              if (entry.valid[k]) begin
-                pred_x[k] = v1x + int'(entry.vec[k].x);
-                pred_y[k] = v1y + int'(entry.vec[k].y);
-              end else begin
-                pred_x[k] = (k + 2) * v1x;
-                pred_y[k] = (k + 2) * v1y;
-              end
-              pred_x[k] = clamp_value(pred_x[k], -limit, limit);
-              pred_y[k] = clamp_value(pred_y[k], -limit, limit);
-            end
+            pred_x[k] = (k + 2) * base_x;
+            pred_y[k] = (k + 2) * base_y;
           end
+          pred_x[k] = clamp_value(pred_x[k], -limit, limit);
+          pred_y[k] = clamp_value(pred_y[k], -limit, limit);
         end
         want.failed[0] = desc.failed[0] || field_sticky;
-        left = want.failed[0];
-        if (left) begin
-          for (int k = 0; k < REFINED; k++) begin
-            pred_x[k] = (bx == 0) ? 0 : left_x[k];
-            pred_y[k] = (bx == 0) ? 0 : left_y[k];
-          end
-        end
 
         // refinement
         for (int k = 0; k < refs - 1; k++) begin
@@ -401,6 +433,7 @@ module tb_composer;
           int best_l1 = 0;
           int best_x = 0;
           int best_y = 0;
+          post_expect_t expected_post;
           for (int dy = -1; dy <= 1; dy++) begin
             for (int dx = -1; dx <= 1; dx++) begin
               int vx = pred_x[k] + dx;
@@ -418,16 +451,26 @@ module tb_composer;
               end
             end
           end
-          // window reads, one or two a line
+
+          // one post a block and cache, then one or two reads a window line
+          expected_post.seq = seq;
+          expected_post.post.ctx = CTX_W'(ctx_index);
+          expected_post.post.x0 = (DIM_W + 2)'(bx * block + floor4(pred_x[k] - 1));
+          expected_post.post.y0 = (DIM_W + 2)'(by * block + floor4(pred_y[k] - 1));
+          expected_post.post.width = 6'(floor4(pred_x[k] + 1) - floor4(pred_x[k] - 1) + block + 1);
+          expected_post.post.height = 6'(floor4(pred_y[k] + 1) - floor4(pred_y[k] - 1) + block + 1);
+          post_expect_q[k].push_back(expected_post);
           for (int y = floor4(pred_y[k] - 1); y <= floor4(pred_y[k] + 1) + block; y++) begin
-            cache_req_t read;
-            int         x0 = floor4(pred_x[k] - 1);
-            read.ctx = CTX_W'(ctx_index);
-            read.x   = (DIM_W + 2)'(bx * block + x0);
-            read.y   = (DIM_W + 2)'(by * block + y);
+            read_expect_t read;
+            int           x0 = floor4(pred_x[k] - 1);
+            read.seq        = seq;
+            read.req.handle = '0;
+            read.req.ctx    = CTX_W'(ctx_index);
+            read.req.x      = (DIM_W + 2)'(bx * block + x0);
+            read.req.y      = (DIM_W + 2)'(by * block + y);
             read_expect_q[k].push_back(read);
             if (floor4(pred_x[k] + 1) + block - x0 + 1 > SEG_PIXELS) begin
-              read.x = (DIM_W + 2)'(bx * block + x0 + SEG_PIXELS);
+              read.req.x = (DIM_W + 2)'(bx * block + x0 + SEG_PIXELS);
               read_expect_q[k].push_back(read);
             end
           end
@@ -440,21 +483,11 @@ module tb_composer;
           want.sad[k+1] = SAD_W'(best);
           want.sad_valid[k+1] = 1'b1;
           want.failed[k+1] = desc.failed[k+1] || window_sticky[k];
-          left_x[k] = best_x;
-          left_y[k] = best_y;
-
-          if (!left) begin
-            cache_post_t expected_post;
-            expected_post.ctx = CTX_W'(ctx_index);
-            expected_post.x0 = (DIM_W + 2)'(bx * block + floor4(pred_x[k] - 1));
-            expected_post.y0 = (DIM_W + 2)'(by * block + floor4(pred_y[k] - 1));
-            expected_post.width = 6'(floor4(pred_x[k] + 1) - floor4(pred_x[k] - 1) + block + 1);
-            expected_post.height = 6'(floor4(pred_y[k] + 1) - floor4(pred_y[k] - 1) + block + 1);
-            post_expect_q[k].push_back(expected_post);
-          end
+          want.posted[k+1] = 1'b1;
         end
       end
       expect_q.push_back(want);
+      expect_seq_q.push_back(seq);
     end
   endtask
 
@@ -464,6 +497,8 @@ module tb_composer;
     int    blocks_x;
     int    blocks_y;
     int    fail_from;
+    int    span;
+    bit    lost_seen = 1'b0;
 
     // the context is reused four frames later
     while (index >= NUM_CTX && blocks_out < frame_end[index-NUM_CTX]) @(posedge clk);
@@ -471,6 +506,7 @@ module tb_composer;
     blocks_x  = int'(ctx.geom.blocks_x);
     blocks_y  = int'(ctx.geom.blocks_y);
     fail_from = fine_fail_block < 0 ? blocks_x * blocks_y : fine_fail_block;
+    span      = (range + 3) / 4;
 
     for (int by = 0; by < blocks_y; by++) begin
       for (int bx = 0; bx < blocks_x; bx++) begin
@@ -487,7 +523,8 @@ module tb_composer;
         desc.block_sum = SUM_W'($urandom);
         desc.dev_sum = SAD_W'($urandom);
         desc.dev_valid = 1'($urandom);
-        desc.coarse = 16'($urandom);
+        desc.coarse.x = VEC_W'($urandom_range(0, 2 * span) - span);
+        desc.coarse.y = VEC_W'($urandom_range(0, 2 * span) - span);
         desc.vec_valid = NUM_REFS'($urandom);
         desc.sad_valid = NUM_REFS'($urandom);
         for (int k = 0; k < NUM_REFS; k++) begin
@@ -497,14 +534,31 @@ module tb_composer;
         desc.vec[0].x = VEC_W'($urandom_range(0, 2 * vec_max) - vec_max);
         desc.vec[0].y = VEC_W'($urandom_range(0, 2 * vec_max) - vec_max);
         desc.failed = (fine_fail_block >= 0) ? NUM_REFS'($urandom_range(0, 15)) & 4'b1110 : '0;
-        desc.failed[0] = (by * blocks_x + bx >= fail_from);
         desc.keep = NUM_REFS'($urandom);
+
+        // a lost v1 excludes reference 1 from its block on
+        case (lost_mode)
+          "mid":    desc.v1_lost = bx > 0 && $urandom_range(0, 99) < lost_percent;
+          "start":  desc.v1_lost = bx < lost_run;
+          "all":    desc.v1_lost = 1'b1;
+          "random": desc.v1_lost = $urandom_range(0, 99) < lost_percent;
+          default:  desc.v1_lost = 1'b0;
+        endcase
+        desc.coarse_lost = desc.v1_lost && $urandom_range(0, 99) < band_lost_percent;
+        lost_seen = lost_seen || desc.v1_lost;
+        desc.failed[0] = (by * blocks_x + bx >= fail_from) || lost_seen;
+
+        // the fine estimator's own window, posted to cache 0
+        desc.posted = {3'b000, 1'($urandom)};
+        desc.handle = '0;
+        desc.handle[0] = handle_t'($urandom);
         descs.push_back(desc);
       end
       rowseq++;
     end
 
-    model_frame(index, ctx, descs);
+    model_frame(index, ctx, descs, seq_total);
+    seq_total += descs.size();
     blocks_total += descs.size();
     frame_end[index] = blocks_total;
 
@@ -541,10 +595,28 @@ module tb_composer;
       end else begin
         desc_t want;
         desc_t got;
+        int    seq;
         want = expect_q.pop_front();
+        seq  = expect_seq_q.pop_front();
         got  = desc_out;
-        // vectors and costs of a failed reference are undefined
+
+        // each posted window carries the handle its post was given
         for (int k = 1; k < NUM_REFS; k++) begin
+          if (want.posted[k]) begin
+            if (handle_of[k-1].exists(seq)) begin
+              want.handle[k] = handle_of[k-1][seq];
+            end else begin
+              $display("ERROR block ctx %0d (%0d, %0d) left before its post to cache %0d",
+                       want.ctx, want.bx, want.by, k);
+              errors++;
+            end
+          end else if (!got.posted[k]) begin
+            got.handle[k] = want.handle[k];
+          end
+        end
+
+        // vectors and costs of a failed reference are undefined
+        for (int k = 0; k < NUM_REFS; k++) begin
           if (want.failed[k] && got.failed[k]) begin
             got.vec[k] = want.vec[k];
             got.sad[k] = want.sad[k];
@@ -552,18 +624,22 @@ module tb_composer;
         end
         if (got !== want) begin
           if (errors < 20) begin
-            $display("ERROR block ctx %0d (%0d, %0d)", want.ctx, want.bx, want.by);
+            $display("ERROR block ctx %0d (%0d, %0d) at cycle %0d, v1 lost %0b, band lost %0b",
+                     want.ctx, want.bx, want.by, cycle, want.v1_lost, want.coarse_lost);
             for (int k = 0; k < NUM_REFS; k++) begin
-              $display("  index %0d: want vec (%0d, %0d) sad %0d valid %0b failed %0b", k,
-                       int'(want.vec[k].x), int'(want.vec[k].y), int'(want.sad[k]),
-                       want.sad_valid[k], want.failed[k]);
-              $display("  index %0d: got  vec (%0d, %0d) sad %0d valid %0b failed %0b", k,
-                       int'(got.vec[k].x), int'(got.vec[k].y), int'(got.sad[k]), got.sad_valid[k],
-                       got.failed[k]);
+              $display(
+                  "  index %0d: want vec (%0d, %0d) sad %0d valid %0b failed %0b posted %0b handle %0d",
+                  k, int'(want.vec[k].x), int'(want.vec[k].y), int'(want.sad[k]),
+                  want.sad_valid[k], want.failed[k], want.posted[k], want.handle[k]);
+              $display(
+                  "  index %0d: got  vec (%0d, %0d) sad %0d valid %0b failed %0b posted %0b handle %0d",
+                  k, int'(got.vec[k].x), int'(got.vec[k].y), int'(got.sad[k]), got.sad_valid[k],
+                  got.failed[k], got.posted[k], got.handle[k]);
             end
           end
           errors++;
         end
+        release_q.push_back(want.posted);
       end
       blocks_out <= blocks_out + 1;
       for (int k = 0; k < NUM_REFS; k++) begin
@@ -574,28 +650,59 @@ module tb_composer;
   end
 
   // ===========================================================================
-  // Post check
+  // Posts and window tables of the stand-in caches
   // ===========================================================================
 
-  // Posts may be dropped, so each one must match a later expected post of its
-  // port.
+  // Handles are given in ring order and released in block order once a block
+  // has left, as the warp does after its load. A full table holds the post.
+  bit [NUM_REFS-1:0] release_q   [$];
+  int                live        [REFINED];
+  int                release_due = 0;
+
+  initial foreach (live[k]) live[k] = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      post_ready <= perf ? '1 : REFINED'($urandom);
       for (int k = 0; k < REFINED; k++) begin
         if (post_valid[k] && post_ready[k]) begin
-          bit found;
-          found = 1'b0;
           posts_seen++;
-          while (post_expect_q[k].size() != 0 && !found) begin
-            found = (post_expect_q[k].pop_front() == post[k]);
-          end
-          if (!found) begin
-            $display("ERROR post %0d at (%0d, %0d) %0dx%0d matches no expected window", k,
-                     post[k].x0, post[k].y0, post[k].width, post[k].height);
+          if (post_expect_q[k].size() == 0) begin
+            $display("ERROR post %0d at (%0d, %0d) %0dx%0d not expected", k + 1,
+                     int'(post[k].x0), int'(post[k].y0), int'(post[k].width),
+                     int'(post[k].height));
             errors++;
+          end else begin
+            post_expect_t expected;
+            expected = post_expect_q[k].pop_front();
+            if (expected.post != post[k]) begin
+              $display(
+                  "ERROR post %0d of block %0d at (%0d, %0d) %0dx%0d, expected (%0d, %0d) %0dx%0d",
+                  k + 1, expected.seq, int'(post[k].x0), int'(post[k].y0), int'(post[k].width),
+                  int'(post[k].height), int'(expected.post.x0), int'(expected.post.y0),
+                  int'(expected.post.width), int'(expected.post.height));
+              errors++;
+            end
+            handle_of[k][expected.seq] = post_handle[k];
           end
+          post_handle[k] <= post_handle[k] + 1'b1;
+          live[k]++;
         end
+      end
+
+      // one block's handles released at a time, after a random wait
+      if (release_q.size() != 0) begin
+        if (release_due == 0) begin
+          bit [NUM_REFS-1:0] posted;
+          posted = release_q.pop_front();
+          for (int k = 0; k < REFINED; k++) if (posted[k+1]) live[k]--;
+          release_due = perf ? 0 : $urandom_range(0, 6);
+        end else begin
+          release_due--;
+        end
+      end
+
+      for (int k = 0; k < REFINED; k++) begin
+        post_ready[k] <= (perf || $urandom_range(0, 99) < ready_percent) && live[k] < handle_limit;
       end
     end
   end
@@ -738,13 +845,25 @@ module tb_composer;
           if (read_expect_q[k].size() == 0) begin
             $display("ERROR cache %0d read at (%0d, %0d) not expected", k + 1, x, y);
             errors++;
-          end else if (read_expect_q[k][0] != request) begin
-            $display("ERROR cache %0d read at (%0d, %0d), expected (%0d, %0d)", k + 1, x, y,
-                     int'(read_expect_q[k][0].x), int'(read_expect_q[k][0].y));
-            errors++;
-            void'(read_expect_q[k].pop_front());
           end else begin
-            void'(read_expect_q[k].pop_front());
+            read_expect_t expected;
+            cache_req_t   want;
+            expected = read_expect_q[k].pop_front();
+            want = expected.req;
+            if (!handle_of[k].exists(expected.seq)) begin
+              $display("ERROR cache %0d read at (%0d, %0d) of block %0d before its post", k + 1,
+                       x, y, expected.seq);
+              errors++;
+            end else begin
+              want.handle = handle_of[k][expected.seq];
+            end
+            if (want != request) begin
+              $display(
+                  "ERROR cache %0d read of block %0d at (%0d, %0d) handle %0d, expected (%0d, %0d) handle %0d",
+                  k + 1, expected.seq, x, y, int'(request.handle), int'(want.x), int'(want.y),
+                  int'(want.handle));
+              errors++;
+            end
           end
           item.rsp = '0;
           item.rsp.line_outside = (y < 0) || (y >= height);
@@ -784,6 +903,7 @@ module tb_composer;
     void'($urandom(seed));
     width = 64;
     height = 40;
+    vec_max = 0;
     block16 = 1'b0;
     range = 8;
     frames = 2;
@@ -796,6 +916,12 @@ module tb_composer;
     field_error_percent = 0;
     slot_fail_row = -1;
     fine_fail_block = -1;
+    lost_mode = "none";
+    lost_percent = 0;
+    lost_run = 0;
+    band_lost_percent = 0;
+    field_fail_row = -1;
+    handle_limit = NUM_HANDLES;
     slow_commit = 1'b0;
     perf = 1'b0;
     refs_of_frame = {4, 4};
@@ -868,6 +994,47 @@ module tb_composer;
         fine_fail_block = 11;
         frames = 2;
       end
+      "lost_mid": begin
+        lost_mode = "mid";
+        lost_percent = 40;
+        frames = 3;
+        refs_of_frame = {4, 4, 3};
+      end
+      "lost_start": begin
+        lost_mode = "start";
+        lost_run = 2;
+        range = 6;
+        frames = 2;
+      end
+      "lost_start_band": begin
+        lost_mode = "start";
+        lost_run = 3;
+        band_lost_percent = 100;
+        block16 = 1'b1;
+        width = 80;
+        height = 48;
+        range = 14;
+        frames = 2;
+      end
+      "field_row": begin
+        field_fail_row = 2;
+        vec_max = 8;
+        frames = 2;
+      end
+      "lost_mix": begin
+        lost_mode = "random";
+        lost_percent = 30;
+        band_lost_percent = 50;
+        field_error_percent = 5;
+        poison_per_mille = 1;
+        handle_limit = 3;
+        frames = 4;
+        refs_of_frame = {4, 2, 4, 3};
+      end
+      "handles_few": begin
+        handle_limit = 1;
+        frames = 2;
+      end
       "commit": begin
         slow_commit = 1'b1;
         frames = 1;
@@ -898,9 +1065,10 @@ module tb_composer;
       end
     endcase
     void'($value$plusargs("fine_fail_block=%d", fine_fail_block));
+    if ($value$plusargs("lost=%s", lost_mode)) lost_percent = 100;
     block   = block16 ? 16 : 8;
     // small vectors in the timing tests keep all nine candidates in range
-    vec_max = perf ? range : 4 * range;
+    if (vec_max == 0) vec_max = perf ? range : 4 * range;
     for (int line = 0; line < LB_LINES; line++) begin
       int words = (width + 15) / 16;
       lb_pattern[line] = new[LB_WORDS * 16];
@@ -936,6 +1104,10 @@ module tb_composer;
         $display("ERROR %0d window reads of cache %0d never made", read_expect_q[k].size(), k + 1);
         errors++;
       end
+      if (post_expect_q[k].size() != 0) begin
+        $display("ERROR %0d posts to cache %0d never made", post_expect_q[k].size(), k + 1);
+        errors++;
+      end
     end
     if (band_expect_q.size() != 0) begin
       $display("ERROR %0d band rows never read", band_expect_q.size());
@@ -953,7 +1125,7 @@ module tb_composer;
       span      = out_cycle[blocks_total-1] - out_cycle[first];
       per_block = real'(span) / real'(blocks_total - 1 - first);
       budget    = (9 * block * block) / 10;
-      suffix    = (fine_fail_block >= 0) ? "_left" : "";
+      suffix    = (lost_mode == "all") ? "_lost" : "";
       $display("RESULT composer_cycles_per_block_b%0d%s = %0.1f (limit %0d)", block, suffix,
                per_block, budget);
       if (per_block > real'(budget)) begin
