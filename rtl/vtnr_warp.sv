@@ -20,14 +20,16 @@ module vtnr_warp
     /* verilator lint_on UNUSEDSIGNAL */
 
     // tile cache, one port per reference
-    output logic        [NUM_REFS-1:0] o_post_valid,
-    input  logic        [NUM_REFS-1:0] i_post_ready,
-    output cache_post_t [NUM_REFS-1:0] o_post,
-    output logic        [NUM_REFS-1:0] o_cache_req_valid,
-    input  logic        [NUM_REFS-1:0] i_cache_req_ready,
-    output cache_req_t  [NUM_REFS-1:0] o_cache_req,
-    input  logic        [NUM_REFS-1:0] i_cache_rsp_valid,
-    input  cache_rsp_t  [NUM_REFS-1:0] i_cache_rsp,
+    output logic       [NUM_REFS-1:0] o_cache_req_valid,
+    input  logic       [NUM_REFS-1:0] i_cache_req_ready,
+    output cache_req_t [NUM_REFS-1:0] o_cache_req,
+    input  logic       [NUM_REFS-1:0] i_cache_rsp_valid,
+    input  cache_rsp_t [NUM_REFS-1:0] i_cache_rsp,
+
+    // window releases, in block order per reference
+    output logic    [NUM_REFS-1:0] o_release_valid,
+    input  logic    [NUM_REFS-1:0] i_release_ready,
+    output handle_t [NUM_REFS-1:0] o_release_handle,
 
     // current pixels
     output logic                 o_lb_req_valid,
@@ -52,27 +54,29 @@ module vtnr_warp
   // ===========================================================================
 
   localparam int unsigned DESC_DEPTH = 8;
-  localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned WIN_W = SEG_PIXELS * PIXEL_W + SEG_PIXELS + 1;
   localparam int unsigned EVEN_LINES = MAX_BLOCK / 2 + 1;  // lines 0, 2, .. 16
   localparam int unsigned ODD_LINES = MAX_BLOCK / 2;  // lines 1, 3, .. 15
   localparam int unsigned STAGES = 4;  // interpolator depth
-
-  typedef logic signed [POS_W-1:0] pos_t;
+  localparam int unsigned RELEASE_DEPTH = 2;
+  localparam int unsigned OUT_DEPTH = 8;  // beats read and not yet taken
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
-    logic [CTX_W-1:0]     ctx;
-    logic [ROWSEQ_W-1:0]  rowseq;
-    logic [LB_LINE_W-1:0] lb_line;
-    logic [BX_W-1:0]      bx;
-    logic [BY_W-1:0]      by;
-    logic                 row_last;
-    logic                 frame_last;
-    vec_t [NUM_REFS-1:0]  vec;
-    logic [NUM_REFS-1:0]  keep;
-    logic [NUM_REFS-1:0]  failed;      // failed search reads, from the estimators
-    logic                 sad_valid;   // SAD_0 computed
-    logic [SAD_W-1:0]     sad;         // SAD_0
+    logic [CTX_W-1:0]       ctx;
+    logic [ROWSEQ_W-1:0]    rowseq;
+    logic [LB_LINE_W-1:0]   lb_line;
+    logic [BX_W-1:0]        bx;
+    logic [BY_W-1:0]        by;
+    logic                   row_last;
+    logic                   frame_last;
+    vec_t [NUM_REFS-1:0]    vec;
+    logic [NUM_REFS-1:0]    keep;
+    logic [NUM_REFS-1:0]    failed;      // failed search reads, from the estimators
+    logic                   sad_valid;   // SAD_0 computed
+    logic [SAD_W-1:0]       sad;         // SAD_0
+    logic [NUM_REFS-1:0]    posted;
+    handle_t [NUM_REFS-1:0] handle;
   } block_t;
 
   typedef enum logic [1:0] {
@@ -90,7 +94,6 @@ module vtnr_warp
   block_t head;
   logic head_valid;
   logic head_pop;
-  logic desc_push;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // flow control uses the ready output
@@ -109,7 +112,8 @@ module vtnr_warp
   assign desc_in.failed     = i_desc.failed;
   assign desc_in.sad_valid  = i_desc.sad_valid[0];
   assign desc_in.sad        = i_desc.sad[0];
-  assign desc_push          = i_desc_valid && o_desc_ready;
+  assign desc_in.posted     = i_desc.posted;
+  assign desc_in.handle     = i_desc.handle;
 
   vtnr_fifo #(
       .WIDTH($bits(block_t)),
@@ -125,54 +129,6 @@ module vtnr_warp
       .o_data (head),
       .o_count(desc_count)
   );
-
-  // ===========================================================================
-  // Window posts
-  // ===========================================================================
-
-  // A post that finds the previous one still waiting is dropped, because posts
-  // are hints and the descriptor queue must not wait for them.
-  logic                       post_block16;
-  logic        [     DIM_W:0] post_x;
-  logic        [     DIM_W:0] post_y;
-  logic        [NUM_REFS-1:0] post_valid_r;
-  cache_post_t [NUM_REFS-1:0] post_r;
-
-  assign post_block16 = i_ctx_table[i_desc.ctx].cfg.block16;
-  assign post_x = post_block16 ? (DIM_W + 1)'({i_desc.bx, 4'b0000})
-                               : (DIM_W + 1)'({i_desc.bx, 3'b000});
-  assign post_y = post_block16 ? (DIM_W + 1)'({i_desc.by, 4'b0000})
-                               : (DIM_W + 1)'({i_desc.by, 3'b000});
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      post_valid_r <= '0;
-    end else begin
-      for (int k = 0; k < NUM_REFS; k++) begin
-        if (desc_push && i_ctx_table[i_desc.ctx].ref_avail[k] &&
-            (!post_valid_r[k] || i_post_ready[k])) begin
-          post_valid_r[k] <= 1'b1;
-        end else if (i_post_ready[k]) begin
-          post_valid_r[k] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < NUM_REFS; k++) begin
-      if (desc_push && (!post_valid_r[k] || i_post_ready[k])) begin
-        post_r[k].ctx    <= i_desc.ctx;
-        post_r[k].x0     <= pos_t'(post_x) + (pos_t'(i_desc.vec[k].x) >>> 2);
-        post_r[k].y0     <= pos_t'(post_y) + (pos_t'(i_desc.vec[k].y) >>> 2);
-        post_r[k].width  <= post_block16 ? 6'd17 : 6'd9;
-        post_r[k].height <= post_block16 ? 6'd17 : 6'd9;
-      end
-    end
-  end
-
-  assign o_post_valid = post_valid_r;
-  assign o_post       = post_r;
 
   // ===========================================================================
   // Block loads
@@ -195,16 +151,19 @@ module vtnr_warp
   logic   [NUM_REFS-1:0]               loaded_r;
   logic   [NUM_REFS-1:0]               poisoned;
   logic                                rec_valid_r;
+  logic   [NUM_REFS-1:0]               release_room;
 
   assign head_first = (head.bx == '0) && (head.by == '0);
   assign load_start = head_valid && !load_busy && (half_state_r[load_half_r] == HALF_FREE) &&
-                      (!rec_valid_r || i_rec_ready);
+                      (!rec_valid_r || i_rec_ready) && (release_room == '1);
   assign head_pop = load_start;
 
-  // A reference already excluded for the frame is not read again.
+  // A reference already excluded for the frame, or by the block's own search
+  // reads, is not read again. Only a posted window can be read.
   always_comb begin
     for (int k = 0; k < NUM_REFS; k++) begin
-      load_mask[k] = i_ctx_table[head.ctx].ref_avail[k] && (head_first || !sticky_r[head.ctx][k]);
+      load_mask[k] = i_ctx_table[head.ctx].ref_avail[k] && head.posted[k] && !head.failed[k] &&
+                     (head_first || !sticky_r[head.ctx][k]);
     end
   end
 
@@ -264,6 +223,7 @@ module vtnr_warp
       .i_lb_line        (head.lb_line),
       .i_vec            (head.vec),
       .i_load           (load_mask),
+      .i_handle         (head.handle),
       .o_busy           (load_busy),
       .o_done           (load_done),
       .o_poison         (load_poison),
@@ -321,52 +281,113 @@ module vtnr_warp
   assign o_rec       = rec_r;
 
   // ===========================================================================
+  // Window releases
+  // ===========================================================================
+
+  // A load starts only when every release queue has room, so the end of a
+  // load never waits for the cache to take a release.
+  logic [NUM_REFS-1:0] release_push;
+
+  for (genvar k = 0; k < NUM_REFS; k++) begin : g_release
+    /* verilator lint_off UNUSEDSIGNAL */
+    // flow control uses the ready output
+    logic [$clog2(RELEASE_DEPTH+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign release_push[k] = load_done && half_block_r[load_half_r].posted[k];
+
+    vtnr_fifo #(
+        .WIDTH(HANDLE_W),
+        .DEPTH(RELEASE_DEPTH)
+    ) u_release_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(release_push[k]),
+        .o_ready(release_room[k]),
+        .i_data (half_block_r[load_half_r].handle[k]),
+        .o_valid(o_release_valid[k]),
+        .i_ready(i_release_ready[k]),
+        .o_data (o_release_handle[k]),
+        .o_count(count)
+    );
+  end
+
+  // ===========================================================================
   // Output sequence
   // ===========================================================================
 
-  logic       adv;
-  logic       out_half_r;
-  logic       seq_active_r;
-  logic [3:0] seq_line_r;
-  logic [2:0] seq_pair_r;
-  logic       seq_block16;
-  logic       seq_emit;
-  logic       seq_line_end;
-  logic       seq_block_end;
-  logic       seq_chain;
-  logic       seq_begin;
+  // The sequence is decided one cycle ahead, so every store read takes its
+  // enable and address straight from flops. A beat is read only when the
+  // output queue will have room for it, so the beat pipeline never stalls
+  // and the downstream ready reaches no macro pin.
+  logic                   emit_r;
+  logic                   emit_nxt;
+  logic                   out_half_r;
+  logic                   out_half_nxt;
+  logic                   seq_active_r;
+  logic                   seq_active_nxt;
+  logic [            3:0] seq_line_r;
+  logic [            3:0] seq_line_nxt;
+  logic [            2:0] seq_pair_r;
+  logic [            2:0] seq_pair_nxt;
+  logic                   seq_block16;
+  logic                   seq_line_end;
+  logic                   seq_block_end;
+  logic                   seq_chain;
+  logic                   seq_begin;
+  logic [OUT_COUNT_W-1:0] out_used_r;
+  logic [OUT_COUNT_W-1:0] out_used_nxt;
+  logic                   out_pop;
 
   assign seq_block16   = half_block16_r[out_half_r];
-  assign seq_emit      = seq_active_r && adv;
   assign seq_line_end  = seq_pair_r == (seq_block16 ? 3'd7 : 3'd3);
   assign seq_block_end = seq_line_end && (seq_line_r == (seq_block16 ? 4'd15 : 4'd7));
-  assign seq_chain     = seq_emit && seq_block_end && (half_state_r[!out_half_r] == HALF_READY);
+  assign seq_chain     = emit_r && seq_block_end && (half_state_r[!out_half_r] == HALF_READY);
   assign seq_begin     = !seq_active_r && (half_state_r[out_half_r] == HALF_READY);
+
+  always_comb begin
+    out_half_nxt   = out_half_r;
+    seq_active_nxt = seq_active_r;
+    seq_line_nxt   = seq_line_r;
+    seq_pair_nxt   = seq_pair_r;
+    if (seq_begin) begin
+      seq_active_nxt = 1'b1;
+      seq_line_nxt   = '0;
+      seq_pair_nxt   = '0;
+    end else if (emit_r) begin
+      if (seq_block_end) begin
+        out_half_nxt   = !out_half_r;
+        seq_active_nxt = seq_chain;
+        seq_line_nxt   = '0;
+        seq_pair_nxt   = '0;
+      end else if (seq_line_end) begin
+        seq_line_nxt = seq_line_r + 1'b1;
+        seq_pair_nxt = '0;
+      end else begin
+        seq_pair_nxt = seq_pair_r + 1'b1;
+      end
+    end
+  end
+
+  // beats read and not yet taken from the output queue
+  assign out_used_nxt = out_used_r + OUT_COUNT_W'(emit_r) - OUT_COUNT_W'(out_pop);
+  assign emit_nxt     = seq_active_nxt && (out_used_nxt < OUT_COUNT_W'(OUT_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      emit_r       <= 1'b0;
       out_half_r   <= 1'b0;
       seq_active_r <= 1'b0;
       seq_line_r   <= '0;
       seq_pair_r   <= '0;
+      out_used_r   <= '0;
     end else begin
-      if (seq_begin) begin
-        seq_active_r <= 1'b1;
-        seq_line_r   <= '0;
-        seq_pair_r   <= '0;
-      end else if (seq_emit) begin
-        if (seq_block_end) begin
-          out_half_r   <= !out_half_r;
-          seq_active_r <= seq_chain;
-          seq_line_r   <= '0;
-          seq_pair_r   <= '0;
-        end else if (seq_line_end) begin
-          seq_line_r <= seq_line_r + 1'b1;
-          seq_pair_r <= '0;
-        end else begin
-          seq_pair_r <= seq_pair_r + 1'b1;
-        end
-      end
+      emit_r       <= emit_nxt;
+      out_half_r   <= out_half_nxt;
+      seq_active_r <= seq_active_nxt;
+      seq_line_r   <= seq_line_nxt;
+      seq_pair_r   <= seq_pair_nxt;
+      out_used_r   <= out_used_nxt;
     end
   end
 
@@ -382,7 +403,7 @@ module vtnr_warp
     if (seq_begin) begin
       half_state_nxt[out_half_r] = HALF_OUTPUT;
     end
-    if (seq_emit && seq_block_end) begin
+    if (emit_r && seq_block_end) begin
       half_state_nxt[out_half_r] = HALF_FREE;
     end
     if (seq_chain) begin
@@ -408,35 +429,91 @@ module vtnr_warp
   // every reference are read in the same cycle.
   localparam int unsigned EVEN_DEPTH = 2 * EVEN_LINES;
   localparam int unsigned ODD_DEPTH = 2 * ODD_LINES;
+  localparam int unsigned CUR_DEPTH = 2 * MAX_BLOCK;
   localparam int unsigned EVEN_ADDR_W = $clog2(EVEN_DEPTH);
   localparam int unsigned ODD_ADDR_W = $clog2(ODD_DEPTH);
+  localparam int unsigned CUR_ADDR_W = $clog2(CUR_DEPTH);
 
-  // lines j and j+1 hold entries j/2 of the even store and j/2 of the odd
+  function automatic logic [EVEN_ADDR_W-1:0] even_address(input logic half,
+                                                          input logic [3:0] entry);
+    return half ? EVEN_ADDR_W'(EVEN_LINES) + EVEN_ADDR_W'(entry) : EVEN_ADDR_W'(entry);
+  endfunction
+
+  function automatic logic [ODD_ADDR_W-1:0] odd_address(input logic half, input logic [2:0] entry);
+    return {half, entry};
+  endfunction
+
+  // lines j and j+1 are entry j/2 of the odd store and entry j/2 of the even
   // store, except that an odd j takes the next even entry
-  logic [            3:0] read_even_line;
-  logic [EVEN_ADDR_W-1:0] read_even_addr;
-  logic [ ODD_ADDR_W-1:0] read_odd_addr;
+  function automatic logic [EVEN_ADDR_W-1:0] read_even_of(input logic half, input logic [3:0] line);
+    return even_address(half, 4'(line[3:1]) + 4'(line[0]));
+  endfunction
 
-  assign read_even_line = 4'(seq_line_r[3:1]) + 4'(seq_line_r[0]);
-  assign read_even_addr = out_half_r ? EVEN_ADDR_W'(EVEN_LINES) + EVEN_ADDR_W'(read_even_line)
-                                     : EVEN_ADDR_W'(read_even_line);
-  assign read_odd_addr = {out_half_r, seq_line_r[3:1]};
+  // read enables and addresses, one copy per reference so that each flop
+  // drives the macros of its own reference only
+  logic [  NUM_REFS-1:0]                  read_en_r;
+  logic [  NUM_REFS-1:0][EVEN_ADDR_W-1:0] read_even_addr_r;
+  logic [  NUM_REFS-1:0][ ODD_ADDR_W-1:0] read_odd_addr_r;
+  logic                                   read_cur_en_r;
+  logic [CUR_ADDR_W-1:0]                  read_cur_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_en_r        <= '0;
+      read_even_addr_r <= '0;
+      read_odd_addr_r  <= '0;
+      read_cur_en_r    <= 1'b0;
+      read_cur_addr_r  <= '0;
+    end else begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        read_en_r[k]        <= emit_nxt;
+        read_even_addr_r[k] <= read_even_of(out_half_nxt, seq_line_nxt);
+        read_odd_addr_r[k]  <= odd_address(out_half_nxt, seq_line_nxt[3:1]);
+      end
+      read_cur_en_r   <= emit_nxt;
+      read_cur_addr_r <= {out_half_nxt, seq_line_nxt};
+    end
+  end
+
+  // Window lines of a reference arrive in order, so each reference steps its
+  // own even and odd write addresses instead of decoding the line count.
+  logic [NUM_REFS-1:0]                  write_odd_r;
+  logic [NUM_REFS-1:0][EVEN_ADDR_W-1:0] write_even_addr_r;
+  logic [NUM_REFS-1:0][ ODD_ADDR_W-1:0] write_odd_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_odd_r       <= '0;
+      write_even_addr_r <= '0;
+      write_odd_addr_r  <= '0;
+    end else begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        if (load_start) begin
+          write_odd_r[k]       <= 1'b0;
+          write_even_addr_r[k] <= even_address(load_half_r, 4'd0);
+          write_odd_addr_r[k]  <= odd_address(load_half_r, 3'd0);
+        end else if (win_we[k]) begin
+          write_odd_r[k] <= !write_odd_r[k];
+          if (write_odd_r[k]) begin
+            write_odd_addr_r[k] <= write_odd_addr_r[k] + 1'b1;
+          end else begin
+            write_even_addr_r[k] <= write_even_addr_r[k] + 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   logic [NUM_REFS-1:0][WIN_W-1:0] even_rdata;
   logic [NUM_REFS-1:0][WIN_W-1:0] odd_rdata;
   logic [  WORD_W-1:0]            cur_rdata;
 
   for (genvar k = 0; k < NUM_REFS; k++) begin : g_window
-    logic                   even_we;
-    logic                   odd_we;
-    logic [EVEN_ADDR_W-1:0] even_waddr;
-    logic [ ODD_ADDR_W-1:0] odd_waddr;
+    logic even_we;
+    logic odd_we;
 
-    assign even_we = win_we[k] && !win_line[k][0];
-    assign odd_we = win_we[k] && win_line[k][0];
-    assign even_waddr = load_half_r ? EVEN_ADDR_W'(EVEN_LINES) + EVEN_ADDR_W'(win_line[k][4:1])
-                                    : EVEN_ADDR_W'(win_line[k][4:1]);
-    assign odd_waddr = {load_half_r, win_line[k][ODD_ADDR_W-1:1]};
+    assign even_we = win_we[k] && !write_odd_r[k];
+    assign odd_we  = win_we[k] && write_odd_r[k];
 
     vtnr_ram_1r1w #(
         .DEPTH(EVEN_DEPTH),
@@ -444,10 +521,10 @@ module vtnr_warp
     ) u_even (
         .i_clk    (i_clk),
         .i_wr_en  (even_we),
-        .i_wr_addr(even_waddr),
+        .i_wr_addr(write_even_addr_r[k]),
         .i_wr_data(win_wdata[k]),
-        .i_rd_en  (seq_emit),
-        .i_rd_addr(read_even_addr),
+        .i_rd_en  (read_en_r[k]),
+        .i_rd_addr(read_even_addr_r[k]),
         .o_rd_data(even_rdata[k])
     );
 
@@ -457,24 +534,24 @@ module vtnr_warp
     ) u_odd (
         .i_clk    (i_clk),
         .i_wr_en  (odd_we),
-        .i_wr_addr(odd_waddr),
+        .i_wr_addr(write_odd_addr_r[k]),
         .i_wr_data(win_wdata[k]),
-        .i_rd_en  (seq_emit),
-        .i_rd_addr(read_odd_addr),
+        .i_rd_en  (read_en_r[k]),
+        .i_rd_addr(read_odd_addr_r[k]),
         .o_rd_data(odd_rdata[k])
     );
   end
 
   vtnr_ram_1r1w #(
-      .DEPTH(2 * MAX_BLOCK),
+      .DEPTH(CUR_DEPTH),
       .WIDTH(WORD_W)
   ) u_current (
       .i_clk    (i_clk),
       .i_wr_en  (cur_we),
       .i_wr_addr({load_half_r, cur_line}),
       .i_wr_data(cur_wdata),
-      .i_rd_en  (seq_emit),
-      .i_rd_addr({out_half_r, seq_line_r}),
+      .i_rd_en  (read_cur_en_r),
+      .i_rd_addr(read_cur_addr_r),
       .o_rd_data(cur_rdata)
   );
 
@@ -485,7 +562,7 @@ module vtnr_warp
   // stage 1: beat position and block fields, RAM read in flight
   logic                  p1_valid_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // keep is already folded into p1_use_r
+  // keep is already folded into p1_use_r, and the handles are released at load
   block_t                p1_block_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  p1_block16_r;
@@ -496,13 +573,13 @@ module vtnr_warp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_valid_r <= 1'b0;
-    end else if (adv) begin
-      p1_valid_r <= seq_emit;
+    end else begin
+      p1_valid_r <= emit_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (seq_emit) begin
+    if (emit_r) begin
       p1_block_r   <= half_block_r[out_half_r];
       p1_block16_r <= seq_block16;
       p1_use_r     <= half_use_r[out_half_r];
@@ -583,13 +660,13 @@ module vtnr_warp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p2_valid_r <= 1'b0;
-    end else if (adv) begin
+    end else begin
       p2_valid_r <= p1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv && p1_valid_r) begin
+    if (p1_valid_r) begin
       p2_beat_r   <= beat_nxt;
       p2_sample_r <= sample;
       for (int k = 0; k < NUM_REFS; k++) begin
@@ -607,14 +684,13 @@ module vtnr_warp
       vtnr_warp_interp u_interp (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_en  (adv),
-          .i_a   (p2_sample_r[k][l][0]),
-          .i_b   (p2_sample_r[k][l][1]),
-          .i_c   (p2_sample_r[k][l][2]),
-          .i_d   (p2_sample_r[k][l][3]),
-          .i_fx  (p2_fx_r[k]),
-          .i_fy  (p2_fy_r[k]),
-          .o_cand(cand[k][l])
+          .i_a    (p2_sample_r[k][l][0]),
+          .i_b    (p2_sample_r[k][l][1]),
+          .i_c    (p2_sample_r[k][l][2]),
+          .i_d    (p2_sample_r[k][l][3]),
+          .i_fx   (p2_fx_r[k]),
+          .i_fy   (p2_fy_r[k]),
+          .o_cand (cand[k][l])
       );
     end
   end
@@ -625,28 +701,52 @@ module vtnr_warp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_valid_r <= '0;
-    end else if (adv) begin
+    end else begin
       tail_valid_r <= {tail_valid_r[STAGES-2:0], p2_valid_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (adv) begin
-      tail_beat_r <= {tail_beat_r[STAGES-2:0], p2_beat_r};
+    if (p2_valid_r) begin
+      tail_beat_r[0] <= p2_beat_r;
     end
-  end
-
-  assign adv          = !tail_valid_r[STAGES-1] || i_beat_ready;
-  assign o_beat_valid = tail_valid_r[STAGES-1];
-
-  always_comb begin
-    o_beat = tail_beat_r[STAGES-1];
-    for (int l = 0; l < LANES; l++) begin
-      for (int k = 0; k < NUM_REFS; k++) begin
-        o_beat.cand[l][k] = cand[k][l];
+    for (int i = 1; i < STAGES; i++) begin
+      if (tail_valid_r[i-1]) begin
+        tail_beat_r[i] <= tail_beat_r[i-1];
       end
     end
   end
+
+  // output queue
+  pix_beat_t                   out_beat;
+  logic                        out_room;
+  logic      [OUT_COUNT_W-1:0] out_count;
+
+  always_comb begin
+    out_beat = tail_beat_r[STAGES-1];
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        out_beat.cand[l][k] = cand[k][l];
+      end
+    end
+  end
+
+  vtnr_fifo #(
+      .WIDTH($bits(pix_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tail_valid_r[STAGES-1]),
+      .o_ready(out_room),
+      .i_data (out_beat),
+      .o_valid(o_beat_valid),
+      .i_ready(i_beat_ready),
+      .o_data (o_beat),
+      .o_count(out_count)
+  );
+
+  assign out_pop = o_beat_valid && i_beat_ready;
 
   // ===========================================================================
   // Assertions
@@ -684,13 +784,120 @@ module vtnr_warp
     o_rec_valid |-> (o_rec.failed & ~i_ctx_table[o_rec.ctx].ref_avail) == '0);
   a_window_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seq_emit |-> (5'(seq_line_r) + 5'd1 <= (seq_block16 ? 5'd16 : 5'd8)));
-  for (genvar k = 0; k < NUM_REFS; k++) begin : g_post_check
-    a_post_stable :
+    emit_r |-> (5'(seq_line_r) + 5'd1 <= (seq_block16 ? 5'd16 : 5'd8)));
+  a_emit_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_r |-> seq_active_r);
+
+  // every reference the load reads has a posted window
+  logic [NUM_REFS-1:0] readable;
+
+  always_comb begin
+    for (int k = 0; k < NUM_REFS; k++) begin
+      readable[k] = i_ctx_table[head.ctx].ref_avail[k] && !head.failed[k] &&
+                    (head_first || !sticky_r[head.ctx][k]);
+    end
+  end
+
+  a_source_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_start |-> (readable & ~head.posted) == '0);
+
+  // registered reads match the sequence they were issued for
+  a_read_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_cur_en_r == emit_r && (!emit_r || read_cur_addr_r == {out_half_r, seq_line_r}));
+
+  // every beat read is in the pipeline or the output queue
+  int unsigned out_held;
+
+  always_comb begin
+    out_held = 32'(p1_valid_r) + 32'(p2_valid_r) + 32'(out_count);
+    for (int i = 0; i < STAGES; i++) begin
+      out_held += 32'(tail_valid_r[i]);
+    end
+  end
+
+  a_out_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_used_r) == out_held);
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_valid_r[STAGES-1] |-> out_room);
+
+  // Posted windows of blocks accepted and not yet released. A block holds its
+  // handles from the descriptor queue to the end of its load.
+  logic        desc_push;
+  int unsigned posted_open_r[NUM_REFS];
+
+  assign desc_push = i_desc_valid && o_desc_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        posted_open_r[k] <= 0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        posted_open_r[k] <= posted_open_r[k] + 32'(desc_push && i_desc.posted[k]) -
+                            32'(release_push[k]);
+      end
+    end
+  end
+
+  // handles are released in the ring order in which the cache gives them out
+  handle_t [NUM_REFS-1:0] release_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_next_r <= '0;
+    end else begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        if (o_release_valid[k] && i_release_ready[k]) begin
+          release_next_r[k] <= release_next_r[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // store addresses match the lines they stand for
+  logic [NUM_REFS-1:0] read_window_ok;
+  logic [NUM_REFS-1:0] write_window_ok;
+
+  always_comb begin
+    for (int k = 0; k < NUM_REFS; k++) begin
+      read_window_ok[k] = read_en_r[k] == emit_r;
+      if (emit_r) begin
+        read_window_ok[k] = read_window_ok[k] &&
+            read_even_addr_r[k] == read_even_of(out_half_r, seq_line_r) &&
+            read_odd_addr_r[k] == odd_address(out_half_r, seq_line_r[3:1]);
+      end
+      if (write_odd_r[k]) begin
+        write_window_ok[k] = win_line[k][0] &&
+            write_odd_addr_r[k] == odd_address(load_half_r, win_line[k][3:1]);
+      end else begin
+        write_window_ok[k] = !win_line[k][0] &&
+            write_even_addr_r[k] == even_address(load_half_r, win_line[k][4:1]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_REFS; k++) begin : g_ref_check
+    a_read_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_window_ok[k]);
+    a_write_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) win_we[k] |-> write_window_ok[k]);
+    a_release_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) release_push[k] |-> release_room[k]);
+    a_release_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_post_valid[k] && !i_post_ready[k] |=> o_post_valid[k] && $stable(
-        o_post[k]
+      o_release_valid[k] && !i_release_ready[k] |=> o_release_valid[k] && $stable(
+        o_release_handle[k]
     ));
+    a_release_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid[k] && i_release_ready[k] |-> o_release_handle[k] == release_next_r[k]);
+    a_release_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!release_push[k] || posted_open_r[k] != 0) &&
+      posted_open_r[k] <= 32'(desc_count) + 32'(load_busy));
   end
 `endif
 

@@ -7,7 +7,6 @@ module vtnr_warp_interp
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_en,
 
     input logic [PIXEL_W-1:0] i_a,
     input logic [PIXEL_W-1:0] i_b,
@@ -48,14 +47,12 @@ module vtnr_warp_interp
   logic [1:0] fy1_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      a_r           <= acc_t'(i_a);
-      c_r           <= acc_t'(i_c);
-      top_diff_r    <= acc_t'(i_b) - acc_t'(i_a);
-      bottom_diff_r <= acc_t'(i_d) - acc_t'(i_c);
-      fx1_r         <= i_fx;
-      fy1_r         <= i_fy;
-    end
+    a_r           <= acc_t'(i_a);
+    c_r           <= acc_t'(i_c);
+    top_diff_r    <= acc_t'(i_b) - acc_t'(i_a);
+    bottom_diff_r <= acc_t'(i_d) - acc_t'(i_c);
+    fx1_r         <= i_fx;
+    fy1_r         <= i_fy;
   end
 
   // ===========================================================================
@@ -67,11 +64,9 @@ module vtnr_warp_interp
   logic [1:0] fy2_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      top_r    <= (a_r <<< 2) + times_fraction(top_diff_r, fx1_r);
-      bottom_r <= (c_r <<< 2) + times_fraction(bottom_diff_r, fx1_r);
-      fy2_r    <= fy1_r;
-    end
+    top_r    <= (a_r <<< 2) + times_fraction(top_diff_r, fx1_r);
+    bottom_r <= (c_r <<< 2) + times_fraction(bottom_diff_r, fx1_r);
+    fy2_r    <= fy1_r;
   end
 
   // ===========================================================================
@@ -83,11 +78,9 @@ module vtnr_warp_interp
   logic [1:0] fy3_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      top3_r          <= top_r;
-      vertical_diff_r <= bottom_r - top_r;
-      fy3_r           <= fy2_r;
-    end
+    top3_r          <= top_r;
+    vertical_diff_r <= bottom_r - top_r;
+    fy3_r           <= fy2_r;
   end
 
   // ===========================================================================
@@ -103,9 +96,7 @@ module vtnr_warp_interp
   assign sum = (top3_r <<< 2) + times_fraction(vertical_diff_r, fy3_r) + acc_t'(8);
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      cand_r <= sum[PIXEL_W+3:4];
-    end
+    cand_r <= sum[PIXEL_W+3:4];
   end
 
   assign o_cand = cand_r;
@@ -134,15 +125,13 @@ module vtnr_warp_interp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       filled_r <= '0;
-    end else if (i_en && filled_r != 3'd4) begin
+    end else if (filled_r != 3'd4) begin
       filled_r <= filled_r + 1'b1;
     end
-    if (i_en) begin
-      direct_r[0] <= direct;
-      known_r     <= {known_r[2:0], !$isunknown({i_a, i_b, i_c, i_d})};
-      for (int i = 1; i < 4; i++) begin
-        direct_r[i] <= direct_r[i-1];
-      end
+    direct_r[0] <= direct;
+    known_r     <= {known_r[2:0], !$isunknown({i_a, i_b, i_c, i_d})};
+    for (int i = 1; i < 4; i++) begin
+      direct_r[i] <= direct_r[i-1];
     end
   end
 

@@ -13,16 +13,17 @@ module vtnr_warp_load
     input ctx_t [NUM_CTX-1:0] i_ctx_table,
 
     // block to load
-    input  logic                 i_start,
-    input  logic [    CTX_W-1:0] i_ctx,
-    input  logic [     BX_W-1:0] i_bx,
-    input  logic [     BY_W-1:0] i_by,
-    input  logic [LB_LINE_W-1:0] i_lb_line,
-    input  vec_t [ NUM_REFS-1:0] i_vec,
-    input  logic [ NUM_REFS-1:0] i_load,
-    output logic                 o_busy,
-    output logic                 o_done,
-    output logic [ NUM_REFS-1:0] o_poison,
+    input  logic                    i_start,
+    input  logic    [    CTX_W-1:0] i_ctx,
+    input  logic    [     BX_W-1:0] i_bx,
+    input  logic    [     BY_W-1:0] i_by,
+    input  logic    [LB_LINE_W-1:0] i_lb_line,
+    input  vec_t    [ NUM_REFS-1:0] i_vec,
+    input  logic    [ NUM_REFS-1:0] i_load,
+    input  handle_t [ NUM_REFS-1:0] i_handle,
+    output logic                    o_busy,
+    output logic                    o_done,
+    output logic    [ NUM_REFS-1:0] o_poison,
 
     // tile cache reads
     output logic       [NUM_REFS-1:0] o_cache_req_valid,
@@ -85,26 +86,27 @@ module vtnr_warp_load
   // Load state
   // ===========================================================================
 
-  logic                              busy_r;
-  logic [    CTX_W-1:0]              ctx_r;
-  logic                              block16_r;
-  logic                              odd_block_r;
-  logic [LB_WORD_W-1:0]              word_r;
-  logic [LB_LINE_W-1:0]              lb_line_r;
-  logic [  COUNT_W-1:0]              size_r;
-  logic [  COUNT_W-1:0]              last_line_r;
-  logic [ NUM_REFS-1:0]              load_r;
-  logic [ NUM_REFS-1:0][  POS_W-1:0] x0_r;
-  logic [ NUM_REFS-1:0][  POS_W-1:0] y0_r;
-  logic [ NUM_REFS-1:0][COUNT_W-1:0] col_max_r;
-  logic [ NUM_REFS-1:0][COUNT_W-1:0] line_max_r;
-  logic [ NUM_REFS-1:0][COUNT_W-1:0] req_count_r;
-  logic [ NUM_REFS-1:0][COUNT_W-1:0] rsp_count_r;
-  logic [ NUM_REFS-1:0]              poison_r;
-  logic [  COUNT_W-1:0]              lb_req_count_r;
-  logic [  COUNT_W-1:0]              lb_rsp_count_r;
-  logic [ NUM_REFS-1:0]              ref_done;
-  logic                              done;
+  logic                                 busy_r;
+  logic    [    CTX_W-1:0]              ctx_r;
+  logic                                 block16_r;
+  logic                                 odd_block_r;
+  logic    [LB_WORD_W-1:0]              word_r;
+  logic    [LB_LINE_W-1:0]              lb_line_r;
+  logic    [  COUNT_W-1:0]              size_r;
+  logic    [  COUNT_W-1:0]              last_line_r;
+  logic    [ NUM_REFS-1:0]              load_r;
+  handle_t [ NUM_REFS-1:0]              handle_r;
+  logic    [ NUM_REFS-1:0][  POS_W-1:0] x0_r;
+  logic    [ NUM_REFS-1:0][  POS_W-1:0] y0_r;
+  logic    [ NUM_REFS-1:0][COUNT_W-1:0] col_max_r;
+  logic    [ NUM_REFS-1:0][COUNT_W-1:0] line_max_r;
+  logic    [ NUM_REFS-1:0][COUNT_W-1:0] req_count_r;
+  logic    [ NUM_REFS-1:0][COUNT_W-1:0] rsp_count_r;
+  logic    [ NUM_REFS-1:0]              poison_r;
+  logic    [  COUNT_W-1:0]              lb_req_count_r;
+  logic    [  COUNT_W-1:0]              lb_rsp_count_r;
+  logic    [ NUM_REFS-1:0]              ref_done;
+  logic                                 done;
 
   always_comb begin
     for (int k = 0; k < NUM_REFS; k++) begin
@@ -133,6 +135,7 @@ module vtnr_warp_load
       size_r      <= size;
       last_line_r <= lines_in - 1'b1;
       load_r      <= i_load;
+      handle_r    <= i_handle;
       for (int k = 0; k < NUM_REFS; k++) begin
         x0_r[k]       <= pos_t'(block_x) + (pos_t'(i_vec[k].x) >>> 2);
         y0_r[k]       <= pos_t'(block_y) + (pos_t'(i_vec[k].y) >>> 2);
@@ -152,10 +155,11 @@ module vtnr_warp_load
 
   always_comb begin
     for (int k = 0; k < NUM_REFS; k++) begin
-      o_cache_req_valid[k] = busy_r && load_r[k] && (req_count_r[k] != size_r + 1'b1);
-      o_cache_req[k].ctx   = ctx_r;
-      o_cache_req[k].x     = x0_r[k];
-      o_cache_req[k].y     = y0_r[k] + pos_t'(req_count_r[k]);
+      o_cache_req_valid[k]  = busy_r && load_r[k] && (req_count_r[k] != size_r + 1'b1);
+      o_cache_req[k].handle = handle_r[k];
+      o_cache_req[k].ctx    = ctx_r;
+      o_cache_req[k].x      = x0_r[k];
+      o_cache_req[k].y      = y0_r[k] + pos_t'(req_count_r[k]);
     end
   end
 
