@@ -510,16 +510,60 @@ module tb_model_scenarios;
     end
   endtask
 
-  // A failed byte in the last entry of field row 1 fails the whole row, from
-  // block 4 on. Without v1, reference 2 is predicted from the left block's
-  // final vector, or from zero at the start of a row.
+  // Predictor of reference 2 for block b of frame `cur` from the v1 or its
+  // substitute (base_x, base_y), through the field of frame `prev`, whose
+  // row failed_row failed.
+  function automatic void predictor_of(vtnr_model_frame prev, vtnr_model_frame cur, int b,
+                                       int base_x, int base_y, int failed_row, output int pred_x,
+                                       output int pred_y);
+    int blocks_x = (SIZE + 15) / 16;
+    int limit = 4 * int'(cur.cfg.search_range);
+    int ex;
+    int ey;
+    int entry;
+
+    base_x = vtnr_model::clamp(base_x, -limit, limit);
+    base_y = vtnr_model::clamp(base_y, -limit, limit);
+    ex     = vtnr_model::clamp((b % blocks_x) * 16 + 8 + (base_x >>> 2), 0, SIZE - 1) / 16;
+    ey     = vtnr_model::clamp((b / blocks_x) * 16 + 8 + (base_y >>> 2), 0, SIZE - 1) / 16;
+    entry  = ey * blocks_x + ex;
+    if (ey != failed_row && prev.field_valid[entry][0]) begin
+      pred_x = base_x + int'($signed(prev.field_vx[entry][0]));
+      pred_y = base_y + int'($signed(prev.field_vy[entry][0]));
+    end else begin
+      pred_x = 2 * base_x;
+      pred_y = 2 * base_y;
+    end
+    pred_x = vtnr_model::clamp(pred_x, -limit, limit);
+    pred_y = vtnr_model::clamp(pred_y, -limit, limit);
+  endfunction
+
+  // the vector to reference index 1 lies in the 3 x 3 refinement of pred
+  function automatic void expect_refined(vtnr_model_frame cur, int b, int pred_x, int pred_y);
+    int vx = $signed(cur.field_vx[b][1]);
+    int vy = $signed(cur.field_vy[b][1]);
+    expect_int($sformatf("block %0d vector x within 1 of predictor %0d", b, pred_x),
+               (vx - pred_x) >= -1 && (vx - pred_x) <= 1, 1);
+    expect_int($sformatf("block %0d vector y within 1 of predictor %0d", b, pred_y),
+               (vy - pred_y) >= -1 && (vy - pred_y) <= 1, 1);
+  endfunction
+
+  // Content moves 4 right and 4 up into frame 1, then 8 right into frame 2,
+  // so v1 of frame 2 is (-32, 0) and its true vector to frame 0 (-48, 16).
+  // A failed byte in field row 1 of frame 1 fails the whole row. Blocks 4 to
+  // 7 look it up and take 2 x v1 = (-64, 0), the other rows v1 plus frame 1's
+  // own vector. Reference 1 is excluded from block 4 on. Edge blocks whose v1
+  // points into row 1 take 2 x v1 as well.
   task automatic field_band();
     vtnr_model_cfg   cfg = base_cfg();
     vtnr_model       model;
+    vtnr_model_frame prev;
     vtnr_model_frame f;
     longint unsigned entry;
-    int              step_x;
-    int              step_y;
+    int              shift_x          [3] = '{0, 4, 12};
+    int              shift_y          [3] = '{0, -4, -4};
+    int              pred_x;
+    int              pred_y;
 
     scenario       = "field band";
     cfg.hist_depth = 3;
@@ -529,27 +573,111 @@ module tb_model_scenarios;
     entry          = cfg.slot_base[1] + 3 * 4096 + (1 * 4 + 3) * 16 + 2;
     model.add_read_error(entry, entry + 1, 2);
     for (int n = 0; n < 3; n++)
-      send_frame(model, texture_image(SIZE, SIZE, 4 * n, -4 * n, 5), SIZE, SIZE);
+      send_frame(model, texture_image(SIZE, SIZE, shift_x[n], shift_y[n], 5), SIZE, SIZE);
     void'(pop(model));
-    void'(pop(model));
-    f = pop(model);
+    prev = pop(model);
+    f    = pop(model);
     expect_int("failed references", f.read_failed, 4'b0001);
     expect_int("first failed block", f.read_fail_block[0], 4);
     expect_int("events", f.events, 7'h49);
-    for (int blk = 1; blk < 4; blk++) begin
-      expect_int($sformatf("block %0d vector x to frame 0", blk), $signed(f.field_vx[blk][1]), -32);
-      expect_int($sformatf("block %0d vector y to frame 0", blk), $signed(f.field_vy[blk][1]), 32);
-      expect_int($sformatf("block %0d compared", blk), f.vectors_to_compare(blk), 4'b0011);
+    for (int blk = 0; blk < 16; blk++) begin
+      expect_int($sformatf("block %0d v1 lost", blk), f.v1_lost[blk], 0);
+      expect_int($sformatf("block %0d compared", blk), f.vectors_to_compare(blk),
+                 blk < 4 ? 4'b0011 : 4'b0010);
     end
-    for (int blk = 4; blk < 16; blk++)
-      expect_int($sformatf("block %0d compared", blk), f.vectors_to_compare(blk), 4'b0010);
+    for (int blk = 0; blk < 16; blk++) begin
+      predictor_of(prev, f, blk, f.v1_x[blk], f.v1_y[blk], 1, pred_x, pred_y);
+      if (blk >= 5 && blk < 8) begin
+        expect_int($sformatf("block %0d predictor x", blk), pred_x, -64);
+        expect_int($sformatf("block %0d predictor y", blk), pred_y, 0);
+      end
+      if ($test$plusargs("debug"))
+        $display("block %0d v1 (%0d, %0d) predictor (%0d, %0d) vector (%0d, %0d)", blk, f.v1_x[blk],
+                 f.v1_y[blk], pred_x, pred_y, $signed(f.field_vx[blk][1]), $signed(f.field_vy[blk][1]));
+      expect_refined(f, blk, pred_x, pred_y);
+    end
+    for (int blk = 9; blk < 11; blk++) begin
+      expect_int($sformatf("block %0d vector x to frame 0", blk), $signed(f.field_vx[blk][1]), -48);
+      expect_int($sformatf("block %0d vector y to frame 0", blk), $signed(f.field_vy[blk][1]), 16);
+      expect_int($sformatf("block %0d SAD to frame 0", blk), f.sad[blk][1], 0);
+    end
+  endtask
 
-    // from zero at block 4, then one quarter pixel at most per block
-    for (int blk = 4; blk < 8; blk++) begin
-      step_x = $signed(f.field_vx[blk][1]) - (blk == 4 ? 0 : $signed(f.field_vx[blk-1][1]));
-      step_y = $signed(f.field_vy[blk][1]) - (blk == 4 ? 0 : $signed(f.field_vy[blk-1][1]));
-      expect_int($sformatf("block %0d step x from its predictor", blk), step_x / 2, 0);
-      expect_int($sformatf("block %0d step y from its predictor", blk), step_y / 2, 0);
+  // Content moves 4 right and 4 up per frame, so v1 is (-16, 16), the coarse
+  // vector (-1, 1) and the fine window of block (bx, by) spans x from
+  // 16 bx - 7 to 16 bx + 14 and y from 16 by + 1 to 16 by + 22. One failed
+  // read in frame 1, as frame 2's reference 1, loses v1 for:
+  //   run 0: tile strip 2, lines 24 to 31, the windows of blocks 6 and 7,
+  //          whose substitute is block 5's v1,
+  //   run 1: tile strip 0, lines 24 to 31, blocks 4 and 5 at the start of
+  //          row 1, whose substitute is 16 x their coarse vector,
+  //   run 2: decimated line 11, the band of rows 1 to 3, whose substitute is
+  //          zero, so reference 2 is predicted from frame 1's own vector.
+  task automatic lost_v1();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame prev;
+    vtnr_model_frame f;
+    longint unsigned error_at         [3];
+    int              first_lost       [3] = '{6, 4, 4};
+    int              last_lost        [3] = '{7, 5, 15};
+    int              base_x;
+    int              base_y;
+    int              pred_x;
+    int              pred_y;
+    bit              lost;
+
+    scenario       = "lost v1";
+    cfg.hist_depth = 3;
+    error_at[0]    = cfg.slot_base[1] + (2 * SIZE + 24) * 32 + 5;
+    error_at[1]    = cfg.slot_base[1] + 24 * 32 + 5;
+    error_at[2]    = cfg.slot_base[1] + 2 * 4096 + 11 * 32 + 5;
+    for (int run = 0; run < 3; run++) begin
+      model = motion_model(cfg);
+      model.add_read_error(error_at[run], error_at[run] + 1, 2);
+      for (int n = 0; n < 3; n++)
+        send_frame(model, texture_image(SIZE, SIZE, 4 * n, -4 * n, 5), SIZE, SIZE);
+      void'(pop(model));
+      prev = pop(model);
+      f    = pop(model);
+      expect_int($sformatf("run %0d failed references", run), f.read_failed, 4'b0001);
+      expect_int($sformatf("run %0d first failed block", run), f.read_fail_block[0],
+                 first_lost[run]);
+      foreach (f.v1_lost[blk]) begin
+        lost = blk >= first_lost[run] && blk <= last_lost[run];
+        expect_int($sformatf("run %0d block %0d v1 lost", run, blk), f.v1_lost[blk], lost);
+        expect_int($sformatf("run %0d block %0d band lost", run, blk), f.coarse_lost[blk],
+                   lost && run == 2);
+        if (!lost) continue;
+        case (run)
+          0: begin
+            base_x = f.v1_x[5];
+            base_y = f.v1_y[5];
+          end
+          1: begin
+            base_x = 16 * f.coarse_x[blk];
+            base_y = 16 * f.coarse_y[blk];
+          end
+          default: begin
+            base_x = 0;
+            base_y = 0;
+          end
+        endcase
+        predictor_of(prev, f, blk, base_x, base_y, -1, pred_x, pred_y);
+        expect_refined(f, blk, pred_x, pred_y);
+        expect_int($sformatf("run %0d block %0d index 1 compared", run, blk),
+                   f.vectors_to_compare(blk), 4'b0010);
+      end
+
+      // inner blocks where the substitute is the true motion match exactly
+      if (run < 2) begin
+        int blk = run == 0 ? 6 : 5;
+        expect_int($sformatf("run %0d block %0d vector x to frame 0", run, blk),
+                   $signed(f.field_vx[blk][1]), -32);
+        expect_int($sformatf("run %0d block %0d vector y to frame 0", run, blk),
+                   $signed(f.field_vy[blk][1]), 32);
+        expect_int($sformatf("run %0d block %0d SAD to frame 0", run, blk), f.sad[blk][1], 0);
+      end
     end
   endtask
 
@@ -621,6 +749,7 @@ module tb_model_scenarios;
     decimated_band();
     fine_window();
     field_band();
+    lost_v1();
     failed_availability();
     failed_slot_band();
 

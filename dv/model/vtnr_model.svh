@@ -148,6 +148,11 @@ class vtnr_model;
   protected int              left_vec_x        [ NUM_REFS];
   protected int              left_vec_y        [ NUM_REFS];
 
+  // v1 of the nearest block to the left in the row whose v1 was not lost
+  protected bit              row_v1_valid;
+  protected int              row_v1_x;
+  protected int              row_v1_y;
+
   // ===========================================================================
   // Public interface
   // ===========================================================================
@@ -798,6 +803,8 @@ class vtnr_model;
     int                    b;
     int                    index;
     bit                    zero_vectors;
+    bit                    band_lost;
+    bit                    v1_lost;
     int unsigned           n_avail;
     int unsigned           n_excl;
     int unsigned           hist                                   [      64];
@@ -816,6 +823,12 @@ class vtnr_model;
     f.block_dev   = new[blocks];
     f.sad_valid   = new[blocks];
     f.sad         = new[blocks];
+    f.v1_x        = new[blocks];
+    f.v1_y        = new[blocks];
+    f.coarse_x    = new[blocks];
+    f.coarse_y    = new[blocks];
+    f.coarse_lost = new[blocks];
+    f.v1_lost     = new[blocks];
     f.read_failed = '0;
 
     // failed tiles of every reference, and reads the block may add
@@ -850,6 +863,9 @@ class vtnr_model;
         left_vec_x[k] = 0;
         left_vec_y[k] = 0;
       end
+      row_v1_valid = 1'b0;
+      row_v1_x     = 0;
+      row_v1_y     = 0;
       for (int bx = 0; bx < int'(g.blocks_x); bx++) begin
         b = by * int'(g.blocks_x) + bx;
         block_rect.x0 = bx * block;
@@ -880,7 +896,14 @@ class vtnr_model;
         end
         sad_ok = '0;
         if (estimators_present && f.num_refs > 0) begin
-          estimate_block(f, g, bx, by, left_x, left_y, vec_x, vec_y, sad, coarse_x, coarse_y);
+          estimate_block(f, g, bx, by, left_x, left_y, vec_x, vec_y, sad, coarse_x, coarse_y,
+                         band_lost, v1_lost);
+          f.v1_x[b]        = vec_x[0];
+          f.v1_y[b]        = vec_y[0];
+          f.coarse_x[b]    = coarse_x;
+          f.coarse_y[b]    = coarse_y;
+          f.coarse_lost[b] = band_lost;
+          f.v1_lost[b]     = v1_lost;
           left_x = coarse_x;
           left_y = coarse_y;
           left_vec_x = vec_x;

@@ -38,6 +38,12 @@ class vtnr_model_frame;
   int unsigned             block_dev       [ ];
   bit               [ 3:0] sad_valid       [ ];
   int unsigned             sad             [  ]  [4];
+  int                      v1_x            [ ];  // as searched, also where undefined
+  int                      v1_y            [ ];
+  int                      coarse_x        [ ];
+  int                      coarse_y        [ ];
+  bit                      coarse_lost     [ ];
+  bit                      v1_lost         [ ];
 
   // ===========================================================================
   // Events and memory errors

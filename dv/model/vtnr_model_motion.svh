@@ -166,7 +166,8 @@
   protected function void estimate_block(vtnr_model_frame f, geom_t g, int bx, int by, int left_x,
                                          int left_y, ref int vec_x[NUM_REFS],
                                          ref int vec_y[NUM_REFS], ref int unsigned sad[NUM_REFS],
-                                         output int coarse_x, output int coarse_y);
+                                         output int coarse_x, output int coarse_y,
+                                         output bit coarse_lost, output bit v1_lost);
     vtnr_model_frame ref1 = cur_refs[0];
     int              block = int'(g.block);
     int              range = int'(f.cfg.search_range);
@@ -195,6 +196,10 @@
     int              b = by * int'(g.blocks_x) + bx;
     int              band_first;
     int              band_last;
+    byte             cause;
+    int              base_x;
+    int              base_y;
+    bit              row_failed;
     rect_t           area;
 
     load_windows(f, g, bx, by);
@@ -241,14 +246,21 @@
     // decimated band, whole lines
     band_first = clamp(sy[0] - span, 0, dec_h - 1);
     band_last  = clamp(sy[support-1] + span, 0, dec_h - 1);
-    for (int yd = band_first; yd <= band_last; yd++) charge(f, 0, dec_line_failure(ref1, g, yd), b);
+    coarse_lost = 1'b0;
+    for (int yd = band_first; yd <= band_last; yd++) begin
+      cause = dec_line_failure(ref1, g, yd);
+      if (cause != FAIL_NONE) coarse_lost = 1'b1;
+      charge(f, 0, cause, b);
+    end
 
     // fine round 1, full pixels around the coarse centre
     centre_x = clamp(4 * coarse_x, -range, range);
     centre_y = clamp(4 * coarse_y, -range, range);
     area = clamped_rect(bx * block + centre_x - 3, bx * block + centre_x + block + 2,
                         by * block + centre_y - 3, by * block + centre_y + block + 2, g);
-    charge(f, 0, rect_failure(0, area, g), b);
+    cause = rect_failure(0, area, g);
+    v1_lost = coarse_lost || cause != FAIL_NONE;
+    charge(f, 0, cause, b);
     best_cost = '1;
     best_x    = 0;
     best_y    = 0;
@@ -332,34 +344,54 @@
     vec_y[0] = best_y;
     sad[0]   = int'(best_cost);
 
-    // Reference 1 is settled before composition because a failed v1 is not
-    // used. Each check runs only on data that the checks before it passed.
+    // the warp source of reference 1, charged before the composer's windows
     area.x0 = bx * block;
     area.y0 = by * block;
     area.x1 = clamp(bx * block + block - 1, 0, int'(g.width) - 1);
     area.y1 = clamp(by * block + block - 1, 0, int'(g.height) - 1);
     if (!ref_failed[0]) charge(f, 0, rect_failure(0, warp_source(area, vec_x[0], vec_y[0]), g), b);
+    if (!v1_lost) begin
+      row_v1_valid = 1'b1;
+      row_v1_x     = vec_x[0];
+      row_v1_y     = vec_y[0];
+    end
     if (f.num_refs < 2) return;
 
-    // field entry of frame t-1 under the displaced block centre
-    if (!ref_failed[0]) begin
-      ex = clamp(bx * block + block / 2 + (vec_x[0] >>> 2), 0, int'(g.width) - 1) / block;
-      ey = clamp(by * block + block / 2 + (vec_y[0] >>> 2), 0, int'(g.height) - 1) / block;
-      entry = ey * int'(g.blocks_x) + ex;
-      charge(f, 0, field_row_failure(ref1, g, ey), b);
+    // A lost v1 is replaced by the last good v1 of the row, else by the
+    // coarse vector when its band lines were good, else by zero.
+    if (!v1_lost) begin
+      base_x = vec_x[0];
+      base_y = vec_y[0];
+    end else if (row_v1_valid) begin
+      base_x = row_v1_x;
+      base_y = row_v1_y;
+    end else if (!coarse_lost) begin
+      base_x = 16 * coarse_x;
+      base_y = 16 * coarse_y;
+    end else begin
+      base_x = 0;
+      base_y = 0;
     end
+    base_x = clamp(base_x, -limit, limit);
+    base_y = clamp(base_y, -limit, limit);
+
+    // field entry of frame t-1 under the displaced block centre, every flag
+    // taken as clear when its row failed
+    ex = clamp(bx * block + block / 2 + (base_x >>> 2), 0, int'(g.width) - 1) / block;
+    ey = clamp(by * block + block / 2 + (base_y >>> 2), 0, int'(g.height) - 1) / block;
+    entry = ey * int'(g.blocks_x) + ex;
+    cause = field_row_failure(ref1, g, ey);
+    row_failed = cause != FAIL_NONE;
+    charge(f, 0, cause, b);
 
     // composed predictors for references 2 to 4, refined by one quarter pixel
     for (int k = 2; k <= int'(f.num_refs); k++) begin
-      if (ref_failed[0]) begin
-        centre_x = left_vec_x[k-1];
-        centre_y = left_vec_y[k-1];
-      end else if (ref1.field_valid[entry][k-2]) begin
-        centre_x = vec_x[0] + int'($signed(ref1.field_vx[entry][k-2]));
-        centre_y = vec_y[0] + int'($signed(ref1.field_vy[entry][k-2]));
+      if (!row_failed && ref1.field_valid[entry][k-2]) begin
+        centre_x = base_x + int'($signed(ref1.field_vx[entry][k-2]));
+        centre_y = base_y + int'($signed(ref1.field_vy[entry][k-2]));
       end else begin
-        centre_x = k * vec_x[0];
-        centre_y = k * vec_y[0];
+        centre_x = k * base_x;
+        centre_y = k * base_y;
       end
       centre_x = clamp(centre_x, -limit, limit);
       centre_y = clamp(centre_y, -limit, limit);

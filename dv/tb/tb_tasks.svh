@@ -19,6 +19,7 @@ task automatic reset_block(int cycles, bit keep_source = 1'b0);
   sink.reset();
   perf.reset();
   scoreboard.clear_events();
+  reset_unit_waits();
   repeat (cycles) @(posedge clk);
   rst_n <= 1'b1;
 endtask
@@ -227,6 +228,7 @@ task automatic finish_run();
     int unsigned failures = 0;
     if (perf_inflight_only) perf.report_inflight(perf_label, failures);
     else perf.report(perf_label, perf_judge, failures);
+    if (test_name == "throughput") report_unit_waits(perf_label);
     repeat (failures) vtnr_tb_log::error("performance target missed, see the RESULT lines");
   end
 

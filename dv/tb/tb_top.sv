@@ -213,6 +213,8 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_motion.svh"
   `include "tb_tests_ports.svh"
+  `include "tb_tests_review.svh"
+  `include "tb_unit_waits.svh"
   `include "tb_coverage.svh"
 
   // ===========================================================================
