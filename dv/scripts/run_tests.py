@@ -163,7 +163,7 @@ def run_two_state(tests, args, build_dir, log_dir, extra):
             binaries[key] = binary
             if not ok:
                 failed_builds.add(key)
-                print(f"BUILD FAILED {key[1]} ({key[0]}), see {log.relative_to(ROOT)}")
+                print(f"BUILD FAILED {key[1]} ({key[0]}), see {os.path.relpath(log, ROOT)}")
 
     # runs
     outcomes = []
@@ -192,7 +192,7 @@ def report(outcomes, known, log_dir):
             state = f"KNOWN FAIL ({known[name]})"
             expected += 1
         else:
-            state = f"FAIL (exit {code}, see {(log_dir / (name + '.log')).relative_to(ROOT)})"
+            state = f"FAIL (exit {code}, see {os.path.relpath(log_dir / (name + '.log'), ROOT)})"
             failed += 1
         print(f"{state:6} {name} {seconds:6.1f}s")
         for line in results:
