@@ -5,24 +5,28 @@ Villach-TNR Formal Proofs
 1 Design
 ========
 
-Five small units are proved with SymbiYosys at small or shipped sizes: the
-flop FIFO, the DMA burst splitter, the DMA arbiter, the DMA outstanding burst
-pool and the slot ring of the sequencer. Each proof reads the unit's own RTL
-through the slang front end of Yosys and places it in a property wrapper in
-``dv/formal/``. The wrapper holds a reference model written from the unit's
-contract, the input contracts as assumptions, and the properties.
+Twelve units are proved with SymbiYosys at small or shipped sizes: the flop
+FIFO, the DMA burst splitter, the DMA arbiter, the DMA outstanding burst pool,
+the slot ring of the sequencer, the median unit, the fine search and its
+loader, the front and refinement stages of the composer, the sequencer with
+its slot ring, and the slot bookkeeping of the tile cache. Each proof reads
+the unit's own RTL through the slang front end of Yosys and places it in a
+property wrapper in ``dv/formal/``. The wrapper holds a reference model
+written from the unit's contract, the input contracts as assumptions, and the
+properties.
 
 The proof engines take only immediate assertions or single-expression
 assertions, so every property is written twice in its wrapper. The proof form
 (``ifdef FORMAL``) uses immediate assertions. The simulation form uses the same
-expressions as concurrent assertions and is run by the testbench
-``tb_formal_props`` of section 5. Note that the slang front end defines
+expressions as concurrent assertions and is run by the testbenches
+``tb_formal_props`` and ``tb_formal_units`` of section 6. Note that the slang front end defines
 ``SYNTHESIS``, so the concurrent assertions inside the RTL files take no part
 in the proofs. They are run in simulation only.
 
 ``make formal`` runs every proof task and prints a table from
 ``build/formal/summary.txt``. It fails when a tool is missing, when a task
-fails, is undecided or times out (120 s a task), and when a task has no result.
+fails, is undecided or times out (120 s a task, 300 s for the sequencer and
+600 s for the tile slots), and when a task has no result.
 
 2 Method
 ========
@@ -45,9 +49,24 @@ requester of the takes won by others while it keeps asking. The pool and the
 slot ring are checked against their own counts of issued and finished bursts
 and of acknowledged rows.
 
-Two proof kinds are used. k-induction (smtbmc) proves a property for every
+The median unit is checked against a rank sort of the inputs carried beside
+its pipeline. The sequencer is checked against a record, taken at its ports,
+of the frame last allocated to each slot and of the contexts that hold
+references. The tile slots are checked against a record of the window table
+entries that name each slot, kept apart from the unit's own table.
+
+The fine search and the composer refinement compute a cost for every
+candidate in the shared absolute-difference array. Their proofs replace the
+array's accumulator by a free value with a Yosys cut point, and the fine
+search proof also frees its winner comparison. A free cost stands for every
+window and block, so the range properties hold for any image content. The
+sequencer proof frees the commit check results and the format and base change
+flags in the same way, which covers every register set the check can pass.
+
+Three proof kinds are used. k-induction (smtbmc) proves a property for every
 reachable state when both its base case and its induction step of depth k
-pass. PDR (abc pdr) proves it for every reachable state without a depth.
+pass. PDR (abc pdr) proves it for every reachable state without a depth. A
+bounded check (smtbmc) proves it for the first N cycles after reset only.
 Cover tasks show that the wrappers reach their interesting states, and the
 depth of each cover task is given in section 3.
 
@@ -56,32 +75,53 @@ depth of each cover task is given in section 3.
 
 The table below gives each proof task, as measured by ``make formal`` on the
 shared eight-core machine with two tasks at a time. Times are wall-clock
-seconds of the task.
+seconds of the task. The whole run took 11 minutes while the machine's load
+average stood near 15, so the times are upper figures.
 
 ======================= ============================== ================= ====== =======
 Task                    Unit and size                  Kind              Result Seconds
 ======================= ============================== ================= ====== =======
 fifo_prove_d1           vtnr_fifo, WIDTH 4, DEPTH 1    k-induction, k 4  PASS   1
-fifo_prove_d3           vtnr_fifo, WIDTH 4, DEPTH 3    k-induction, k 4  PASS   2
+fifo_prove_d3           vtnr_fifo, WIDTH 4, DEPTH 3    k-induction, k 4  PASS   1
 fifo_prove_d4           vtnr_fifo, WIDTH 4, DEPTH 4    k-induction, k 4  PASS   2
-fifo_cover_d3           vtnr_fifo, DEPTH 3             cover, depth 16   PASS   2
-dma_split_prove         vtnr_dma_split, SIDE_W 2       k-induction, k 4  PASS   1
+fifo_cover_d3           vtnr_fifo, DEPTH 3             cover, depth 16   PASS   1
+dma_split_prove         vtnr_dma_split, SIDE_W 2       k-induction, k 4  PASS   0
 dma_split_cover         vtnr_dma_split, SIDE_W 2       cover, depth 20   PASS   1
 dma_arb_prove_n3        vtnr_dma_arb, N 3              PDR               PASS   1
 dma_arb_prove_n4        vtnr_dma_arb, N 4              PDR               PASS   1
-dma_arb_prove_n6        vtnr_dma_arb, N 6 (read DMA)   PDR               PASS   2
+dma_arb_prove_n6        vtnr_dma_arb, N 6 (read DMA)   PDR               PASS   1
 dma_arb_cover_n6        vtnr_dma_arb, N 6              cover, depth 12   PASS   1
-dma_pool_prove_small    vtnr_dma_pool, small pool      k-induction, k 4  PASS   3
-dma_pool_prove_write    vtnr_dma_pool, write DMA pool  k-induction, k 4  PASS   5
-dma_pool_prove_read     vtnr_dma_pool, read DMA pool   k-induction, k 4  PASS   36
-dma_pool_cover_small    vtnr_dma_pool, small pool      cover, depth 12   PASS   3
-seq_slots_prove         vtnr_seq_slots, 6 slots        k-induction, k 3  PASS   3
-seq_slots_cover         vtnr_seq_slots, 6 slots        cover, depth 10   PASS   12
+dma_pool_prove_small    vtnr_dma_pool, small pool      k-induction, k 4  PASS   1
+dma_pool_prove_write    vtnr_dma_pool, write DMA pool  k-induction, k 4  PASS   3
+dma_pool_prove_read     vtnr_dma_pool, read DMA pool   k-induction, k 4  PASS   18
+dma_pool_cover_small    vtnr_dma_pool, small pool      cover, depth 12   PASS   2
+seq_slots_prove         vtnr_seq_slots, 6 slots        k-induction, k 3  PASS   4
+seq_slots_cover         vtnr_seq_slots, 6 slots        cover, depth 10   PASS   9
+median_prove            vtnr_median                    k-induction, k 2  PASS   26
+median_cover            vtnr_median                    cover, depth 10   PASS   6
+fine_search_prove       vtnr_fine_search               k-induction, k 4  PASS   23
+fine_search_cover       vtnr_fine_search               cover, depth 16   PASS   21
+fine_load_prove         vtnr_fine_load                 k-induction, k 3  PASS   83
+fine_load_cover         vtnr_fine_load                 cover, depth 16   PASS   83
+composer_front_prove    vtnr_composer_front            k-induction, k 2  PASS   2
+composer_front_cover    vtnr_composer_front            cover, depth 10   PASS   2
+composer_refine_prove   vtnr_composer_refine           k-induction, k 3  PASS   45
+composer_refine_cover   vtnr_composer_refine           cover, depth 16   PASS   46
+seq_prove               vtnr_seq, 6 slots, 4 contexts  k-induction, k 2  PASS   151
+seq_cover               vtnr_seq, 6 slots, 4 contexts  cover, depth 24   PASS   61
+cache_slots_prove       vtnr_cache_slots, 8 tiles, 4   bounded, depth 12 PASS   288
+                        handles
+cache_slots_cover       vtnr_cache_slots, 8 tiles, 4   cover, depth 12   PASS   76
+                        handles
 ======================= ============================== ================= ====== =======
 
-The splitter and the slot ring have no size parameters of their own and are
+The splitter, the slot ring, the median unit, the fine search, the loader, the
+composer stages and the sequencer have no size parameters of their own and are
 proved at the package sizes (40-bit addresses, 4 KB pages, requests of 1 to
-256 beats, 6 slots, 10-bit block rows). The three pools are listed below.
+256 beats, 6 slots, 4 contexts, 4 references, 16-bit pixels, 8-bit vectors).
+Every search range from 4 to 16 is covered by each range proof, because the
+range is a free input within that interval. The tile slots are proved at 8
+tile slots (4 a bank) and 4 handles. The three pools are listed below.
 
 ========== ========= ===== =============== ===============
 Pool       Requester Total Reserve         Cap
@@ -206,6 +246,143 @@ free slots (assumed, as the unit's own assertion ``a_alloc_free`` states), and
 that the DMA reports issues before their completions. The commit error fields,
 the frame numbers and the write error record are not checked.
 
+4.6 Median unit
+---------------
+
+The median properties are listed below. The candidates of a pixel are the
+current pixel and the valid references.
+
+================ ==============================================================
+Property         Claim
+================ ==============================================================
+f_median_value   every ``o_median`` is the middle candidate of an odd count, or
+                 the mean of the two middle candidates rounded half up for an
+                 even count, with the current pixel always counted
+f_median_valid   ``o_valid`` follows ``i_valid`` through the advancing stages
+f_current_alone  with no valid reference the median is the current pixel
+================ ==============================================================
+
+The helpers tie each insert stage to the sorted prefix of its inputs and the
+selection stage to the two middle values. The proof holds for every pattern of
+``i_advance``.
+
+4.7 Fine search
+---------------
+
+The fine search property is listed below.
+
+================ ==============================================================
+Property         Claim
+================ ==============================================================
+f_cand_in_range  every candidate in the candidate register lies within plus or
+                 minus 4R quarter pixels on both axes, for the range R of the
+                 newest block
+================ ==============================================================
+
+The helpers bound the mask of the round in hand to positions within the
+range, tie the neighbour masks of the winner to the winner and the block's
+range once the block's first result has returned, and order the candidates in
+the array so that a round ends only behind the block's first result.
+
+4.8 Fine loader
+---------------
+
+The loader properties are listed below.
+
+================ ==============================================================
+Property         Claim
+================ ==============================================================
+f_centre_clamp   once a block is set up, each centre component is four times
+                 the coarse component clamped to plus or minus R
+f_first_mask     a cycle later, the first-round mask is the grid of full-pixel
+                 offsets whose position lies within plus or minus R
+================ ==============================================================
+
+4.9 Composer front
+------------------
+
+The front property is listed below.
+
+================ ==============================================================
+Property         Claim
+================ ==============================================================
+f_pred_in_range  every predictor offered with an item lies within plus or
+                 minus 4R quarter pixels, R being the range of the item's
+                 context
+================ ==============================================================
+
+4.10 Composer refinement
+------------------------
+
+The refinement properties are listed below.
+
+================ ==============================================================
+Property         Claim
+================ ==============================================================
+f_issue_in_range every candidate issued to the array lies within plus or minus
+                 4R of the slot's range
+f_cost_in_range  every candidate whose cost is compared lies within the same
+                 bounds
+================ ==============================================================
+
+The helpers follow the slices of each candidate through the array and tie the
+count of candidates in flight to the issue and return counters, so no result
+of a block is compared after its slot is freed.
+
+4.11 Sequencer allocation
+-------------------------
+
+The sequencer properties are listed below. A context holds its references from
+its grant until ``i_frame_filtered`` names it.
+
+==================== ==========================================================
+Property             Claim
+==================== ==========================================================
+f_ref_frame          every reference k of a holding context names a slot whose
+                     last allocation was frame t-1-k
+f_ref_not_own        no holding context references its own slot
+f_alloc_unreferenced no slot is allocated while a holding context references it
+f_alloc_unowned      no slot is allocated while another valid context owns it
+f_alloc_free         the slot ring is asked to allocate only free slots
+==================== ==========================================================
+
+``f_alloc_free`` discharges the assumption of the slot ring proof that only
+free slots are allocated, so the slot ring properties of section 4.5 now hold
+for the sequencer's own choice of slot. Because a slot is written only after
+its allocation, no buffer is written while a reference to it is held. The
+helpers give each valid context an age of 1 to 4 frames, place every frame in
+slot (frame number mod 6) counted from reset, keep the history list to
+consecutive frames, and bound the age of a held reference to 6 frames.
+
+4.12 Tile slots
+---------------
+
+The tile slot properties are listed below. A table entry names a slot from the
+walker's decision until the release unpins it.
+
+================ ==============================================================
+Property         Claim
+================ ==============================================================
+f_pin_count      each slot's pin count equals the number of live table entries
+                 that name it, an unpin in flight included
+f_pinned_tag     the tag of a slot that was pinned in the previous cycle has
+                 not changed
+================ ==============================================================
+
+Since the tiles of one window differ and the tags of a bank are unique, a
+handle names a slot at most once, so the pin count is the number of live
+handles that name the slot.
+
+This proof is bounded. It holds for the first 12 cycles after reset, which
+is enough for two overlapping walks and a release of small windows but not
+for a full table of 4 handles. The wrapper also holds induction helpers: the
+named entries of each handle lie between its release point and its walker
+point in raster order, the tags of occupied slots are unique within a bank,
+and the walker stages hold consecutive entries of their handle's window and
+frame slot. They pass the same bounded check, but with them the induction
+step at k = 4 did not finish within five minutes, so the unbounded proof is
+open.
+
 5 Input contracts
 =================
 
@@ -225,9 +402,26 @@ vtnr_seq_slots an allocation names a free slot, an acknowledgement names an
                open slot and follows row order for its writer, a read issue
                stays within 33 bursts a slot, and a read completion names a
                slot with a burst in flight or one issued in the same cycle
+fine search    a block starts only while the search is idle, with a range of
+               4 to 16, a centre within the range and the loader's first mask
+fine loader    context ranges are 4 to 16 and constant, and a block is taken
+               only when loaded
+composer front context ranges are 4 to 16 and constant
+composer       a ready slot keeps its settings until it is freed, has 1 to 3
+refinement     references, a range of 4 to 16 and predictors within the range
+sequencer      a frame ends only while open and names its own context, a
+               frame is filtered and sent only after its input has ended, and
+               scene cuts, filtered and sent frames name valid contexts
+tile slots     a handle is taken only when the table has room, walked after
+               it is taken and released after it is taken, a window spans at
+               most three strips, a refill beat names a pending slot, and a
+               frame slot is rewritten only when none of its tiles is pinned
+               or pending and no window on it is being walked
 ============== ================================================================
 
-The FIFO and the arbiter have no assumption besides reset.
+The FIFO, the arbiter and the median unit have no assumption besides reset.
+The last tile slot contract is wider than the unit's own assertion
+``a_alloc_idle``, as section 7 explains.
 
 6 Simulation of the properties
 ==============================
@@ -252,10 +446,25 @@ fs_formal_props_random_start_s2     four-state list              +random_start
 The four-state lines are kept in ``dv/formal/four_state.lines`` for the
 four-state list.
 
+``tb_formal_units`` drives the newer wrappers the same way: the median unit,
+the fine search and loader, the composer front and refinement, the sequencer,
+and the tile slots at 8 slots and 4 handles. Around the sequencer it models an
+input stage, the pipeline's cut, filter and send events, in-order write
+acknowledgements and reads of held references. Around the tile slots it models
+a fill unit that answers in queue order. It fails when a wrapper never reaches
+its interesting states, for example fewer than 100 even-count medians, no
+candidate or predictor at the range edge, fewer than 10 slot reuses, no frame
+with four references, or fewer than 10 slots pinned by two handles. Its runs
+are listed below and are not in the four-state list.
+
+=================================== ============================ ===============
+formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
+=================================== ============================ ===============
+
 7 Known limits
 ==============
 
-* The read DMA pool proof finished in 36 s with bitwuzla. With yices its
+* The read DMA pool proof finished in 18 s with bitwuzla. With yices its
   induction step did not finish within five minutes, so the pool and slot ring
   proofs use bitwuzla.
 * The arbiter bound counts takes. A cycle without a take does not advance the
@@ -263,6 +472,27 @@ four-state list.
 * The concurrent assertions inside the RTL are not part of the proofs, as
   section 1 states.
 * The properties of ``vtnr_fifo_ram`` are not proved.
+* The fine search proof covers the candidates only. That the winner of a block
+  lies within the block's range, and that every candidate's integer offset
+  lies inside the loaded window (the RTL assertion ``a_offset_in_window``),
+  are not proved. Both are run in simulation by the unit's own assertions.
+* The loader proof starts once a block is set up. That ``o_done`` is never
+  asserted before the setup has settled is not proved.
+* The refinement proof covers the candidates and their costs. That each
+  written winner lies within the range, which needs every reference to have a
+  winner, is left to the unit's assertion ``a_best_range`` in simulation.
+* The sequencer proof leaves the commit check results and the format and base
+  change flags free, takes write acknowledgements and read bursts as free
+  inputs without the slot ring's contracts, and leaves the block scheduler
+  out of its cone. Its pipeline events follow the contracts of section 5.
+* The tile slot proof is bounded to 12 cycles, as section 4.12 states.
+* The tile slot proof needs the allocation contract of section 5. The unit's
+  own assertion ``a_alloc_idle`` asks only that no tile of the slot is pinned
+  or pending. With that alone, a walker hit waiting in the decide stage on a
+  tile of the slot is pinned in the same cycle as the tile is emptied, and the
+  unit's assertion ``a_pinned_present`` fails in simulation. The sequencer
+  does not allocate a slot that a holding context references (section 4.11),
+  which is taken to keep every walk off such a slot.
 
 8 Files
 =======
@@ -279,8 +509,17 @@ dv/formal/dma_split.sby        Splitter proof tasks
 dv/formal/dma_arb.sby          Arbiter proof tasks
 dv/formal/dma_pool.sby         Pool proof tasks
 dv/formal/seq_slots.sby        Slot ring proof tasks
+dv/formal/median.sby           Median unit proof tasks
+dv/formal/fine_search.sby      Fine search proof tasks
+dv/formal/fine_load.sby        Fine loader proof tasks
+dv/formal/composer_front.sby   Composer front proof tasks
+dv/formal/composer_refine.sby  Composer refinement proof tasks
+dv/formal/seq.sby              Sequencer proof tasks
+dv/formal/cache_slots.sby      Tile slot proof tasks
 dv/formal/vtnr_*_props.sv      Property wrappers, proof and simulation forms
 dv/formal/tb_formal_props.sv   Random testbench of the simulation forms
 dv/formal/tb_formal_props.f    File list of that testbench
+dv/formal/tb_formal_units.sv   Random testbench of the newer wrappers
+dv/formal/tb_formal_units.f    File list of that testbench
 dv/formal/four_state.lines     Four-state run lines
 ============================== ================================================

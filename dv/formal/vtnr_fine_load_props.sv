@@ -1,0 +1,208 @@
+// =============================================================================
+// vtnr_fine_load_props.sv : centre clamp and first mask of the fine loader
+// =============================================================================
+
+module vtnr_fine_load_props
+  import vtnr_pkg::*;
+  import vtnr_fine_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input ctx_t       [NUM_CTX-1:0] i_ctx_table,
+    input logic                    i_desc_valid,
+    input desc_t                   i_desc,
+    input logic                    i_take,
+    input logic                    i_lb_req_ready,
+    input logic                    i_lb_rsp_valid,
+    input logic       [ WORD_W-1:0] i_lb_rsp_data,
+    input logic                    i_cache_req_ready,
+    input logic                    i_cache_rsp_valid,
+    input cache_rsp_t              i_cache_rsp
+);
+
+  localparam int unsigned LIMIT_W = 10;
+
+  typedef logic signed [LIMIT_W-1:0] limit_t;
+
+  logic                     o_desc_ready;
+  logic                     o_done;
+  desc_t                    o_desc;
+  logic                     o_has_ref;
+  logic                     o_poison;
+  search_cfg_t              o_search;
+  logic        [GRID_N-1:0] o_first_mask;
+  window_t                  o_window;
+  cur_block_t               o_current;
+  logic                     o_lb_req_valid;
+  lb_req_t                  o_lb_req;
+  logic                     o_cache_req_valid;
+  cache_req_t               o_cache_req;
+
+  vtnr_fine_load u_load (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ctx_table      (i_ctx_table),
+      .i_desc_valid     (i_desc_valid),
+      .o_desc_ready     (o_desc_ready),
+      .i_desc           (i_desc),
+      .o_done           (o_done),
+      .i_take           (i_take),
+      .o_desc           (o_desc),
+      .o_has_ref        (o_has_ref),
+      .o_poison         (o_poison),
+      .o_search         (o_search),
+      .o_first_mask     (o_first_mask),
+      .o_window         (o_window),
+      .o_current        (o_current),
+      .o_lb_req_valid   (o_lb_req_valid),
+      .i_lb_req_ready   (i_lb_req_ready),
+      .o_lb_req         (o_lb_req),
+      .i_lb_rsp_valid   (i_lb_rsp_valid),
+      .i_lb_rsp_data    (i_lb_rsp_data),
+      .o_cache_req_valid(o_cache_req_valid),
+      .i_cache_req_ready(i_cache_req_ready),
+      .o_cache_req      (o_cache_req),
+      .i_cache_rsp_valid(i_cache_rsp_valid),
+      .i_cache_rsp      (i_cache_rsp)
+  );
+
+  // ===========================================================================
+  // Search settings of the loaded block
+  // ===========================================================================
+
+  logic [NUM_CTX-1:0][RANGE_W-1:0] range_r;
+  logic [RANGE_W-1:0]              block_range_r;
+  logic                            ranges_legal;
+  logic                            take_legal;
+  logic                            centre_match;
+  logic                            mask_match;
+  logic                            settled_r;
+
+  function automatic centre_t clamp(input vec_comp_t coarse, input logic [RANGE_W-1:0] range);
+    limit_t scaled;
+    scaled = limit_t'(coarse) <<< 2;
+    if (scaled > limit_t'(range)) begin
+      return CENTRE_W'(range);
+    end else if (scaled < -limit_t'(range)) begin
+      return -CENTRE_W'(range);
+    end
+    return CENTRE_W'(scaled);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      range_r[c] <= i_ctx_table[c].cfg.search_range;
+    end
+    if (i_desc_valid && o_desc_ready) begin
+      block_range_r <= i_ctx_table[i_desc.ctx].cfg.search_range;
+    end
+  end
+
+  always_comb begin
+    ranges_legal = 1'b1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (i_ctx_table[c].cfg.search_range < RANGE_W'(MIN_RANGE) ||
+          i_ctx_table[c].cfg.search_range > RANGE_W'(MAX_RANGE)) begin
+        ranges_legal = 1'b0;
+      end
+    end
+  end
+
+  assign take_legal = !i_take || o_done;
+
+  // Once the block is set up, the centre is four times the coarse vector
+  // clamped to the range, and a cycle later the first mask follows it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else begin
+      settled_r <= u_load.busy_r && u_load.setup_r && !i_take;
+    end
+  end
+
+  assign centre_match = !(u_load.busy_r && u_load.setup_r) || (
+      o_search.range == block_range_r &&
+      o_search.cx == clamp(o_desc.coarse.x, block_range_r) &&
+      o_search.cy == clamp(o_desc.coarse.y, block_range_r));
+  assign mask_match = !(settled_r && u_load.busy_r) ||
+      o_first_mask == grid_mask(full_ok(o_search.cx, o_search.range),
+                                full_ok(o_search.cy, o_search.range));
+
+  // ===========================================================================
+  // Proof form
+  // ===========================================================================
+
+`ifdef FORMAL
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    assume (ranges_legal);
+    if (started_r) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        assume (i_ctx_table[c].cfg.search_range == range_r[c]);
+      end
+    end
+    if (i_rst_n) begin
+      assume (take_legal);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      f_centre_clamp : assert (centre_match);
+      f_first_mask : assert (mask_match);
+      if (u_load.busy_r) begin
+        h_range : assert (u_load.search_r.range == block_range_r);
+      end
+      h_setup : assert (!u_load.setup_r || u_load.busy_r);
+      h_settled : assert (!settled_r || u_load.setup_r || !u_load.busy_r);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      c_clamped :
+      cover (settled_r && u_load.busy_r && o_search.cx == CENTRE_W'(o_search.range) &&
+             o_search.range == RANGE_W'(MIN_RANGE) && o_desc.coarse.x == VEC_W'(2));
+    end
+  end
+`else
+
+  // ===========================================================================
+  // Simulation form
+  // ===========================================================================
+
+  int unsigned failures = 0;
+
+  m_ranges_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ranges_legal)
+  else fail("testbench set a range outside 4 to 16");
+
+  m_take_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_legal)
+  else fail("testbench took a block that was not loaded");
+
+  a_centre_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) centre_match)
+  else fail("centre differs from the clamped coarse vector");
+
+  a_first_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_match)
+  else fail("first mask differs from the centre and range");
+
+  function automatic void fail(string what);
+    failures++;
+    if (failures <= 20) begin
+      $display("ERROR fine load time %0t: %s", $time, what);
+    end
+  endfunction
+`endif
+
+endmodule
