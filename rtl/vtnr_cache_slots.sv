@@ -619,6 +619,13 @@ module vtnr_cache_slots
       end
     end
   end
+
+  // a frame slot is reallocated only while no walk is on it
+  a_alloc_no_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_alloc_valid |-> !(walk_active_r && (walk_slot_r == i_slot_alloc)) &&
+                           !(t1_valid_r && (t1_tag_r.slot == i_slot_alloc)) &&
+                           !(t2_valid_r && (t2_tag_r.slot == i_slot_alloc)));
 `endif
 
 endmodule
