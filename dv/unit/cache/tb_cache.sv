@@ -1,929 +1,1681 @@
 // =============================================================================
-// tb_cache.sv : random window testbench for the reference tile cache
+// tb_cache.sv : window, handle and refill testbench for the tile cache
 // =============================================================================
+
+interface cache_bus (
+    input logic clk
+);
+  import vtnr_pkg::*;
+
+  logic                               rst_n;
+  ctx_t         [  NUM_CTX-1:0]       ctx_table;
+  slot_commit_t [NUM_SLOTS-1:0]       slot_commit;
+  logic                               slot_alloc_valid;
+  logic         [   SLOT_W-1:0]       slot_alloc;
+  logic         [ NUM_REFS-1:0]       post_valid;
+  logic         [ NUM_REFS-1:0]       post_ready;
+  cache_post_t  [ NUM_REFS-1:0]       post;
+  handle_t      [ NUM_REFS-1:0]       post_handle;
+  logic         [1:0][NUM_REFS-1:0]   req_valid;  // 0 estimator, 1 warp
+  logic         [1:0][NUM_REFS-1:0]   req_ready;
+  cache_req_t   [1:0][NUM_REFS-1:0]   req;
+  logic         [1:0][NUM_REFS-1:0]   rsp_valid;
+  cache_rsp_t   [1:0][NUM_REFS-1:0]   rsp;
+  logic         [ NUM_REFS-1:0]       release_valid;
+  logic         [ NUM_REFS-1:0]       release_ready;
+  handle_t      [ NUM_REFS-1:0]       release_handle;
+  logic         [ NUM_REFS-1:0]       rd_req_valid;
+  logic         [ NUM_REFS-1:0]       rd_req_ready;
+  dma_rd_req_t  [ NUM_REFS-1:0]       rd_req;
+  logic         [ NUM_REFS-1:0]       rd_valid;
+  logic         [   WORD_W-1:0]       rd_data;
+  logic                               rd_last;
+  logic                               rd_err;
+endinterface
 
 module tb_cache;
   import vtnr_pkg::*;
 
-  localparam int NUM_PORTS = 2 * NUM_REFS;  // estimator ports, then warp ports
-  localparam int FRAMES = 20;
-  localparam int STALL_LIMIT = 30000;
-  localparam longint unsigned BASE_A = 40'h12_3450_0000;
+  localparam int PORTS = 2;
+  localparam int EST = 0;
+  localparam int WARP = 1;
+  localparam int BANK_SLOTS = CACHE_TILES / CACHE_BANKS;
+  localparam int WATCHDOG = 20000;
+  localparam int POST_STALL_LIMIT = 64;
+  localparam int READY_LIMIT = 24;  // cycles at the port head, refill beats not counted
+  localparam int WALK_SLACK = 16;  // cycles from a post or its last refill to the end of its walk
+  localparam int BEAT_HISTORY = 16384;
+  localparam int FIRST_FRAME = NUM_REFS;  // frames 0 to 3 are written before reset ends
 
   // ===========================================================================
-  // Clock, reset and DUT
+  // Clock, bus and DUT
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
-  ctx_t         [  NUM_CTX-1:0] ctx_table;
-  slot_commit_t [NUM_SLOTS-1:0] slot_commit;
-
-  logic         [ NUM_REFS-1:0] est_post_valid = '0;
-  logic         [ NUM_REFS-1:0] est_post_ready;
-  cache_post_t  [ NUM_REFS-1:0] est_post;
-  logic         [ NUM_REFS-1:0] warp_post_valid = '0;
-  logic         [ NUM_REFS-1:0] warp_post_ready;
-  cache_post_t  [ NUM_REFS-1:0] warp_post;
-  logic         [ NUM_REFS-1:0] est_req_valid = '0;
-  logic         [ NUM_REFS-1:0] est_req_ready;
-  cache_req_t   [ NUM_REFS-1:0] est_req;
-  logic         [ NUM_REFS-1:0] est_rsp_valid;
-  cache_rsp_t   [ NUM_REFS-1:0] est_rsp;
-  logic         [ NUM_REFS-1:0] warp_req_valid = '0;
-  logic         [ NUM_REFS-1:0] warp_req_ready;
-  cache_req_t   [ NUM_REFS-1:0] warp_req;
-  logic         [ NUM_REFS-1:0] warp_rsp_valid;
-  cache_rsp_t   [ NUM_REFS-1:0] warp_rsp;
-  logic         [ NUM_REFS-1:0] rd_req_valid;
-  logic         [ NUM_REFS-1:0] rd_req_ready = '0;
-  dma_rd_req_t  [ NUM_REFS-1:0] rd_req;
-  logic         [ NUM_REFS-1:0] rd_valid = '0;
-  logic         [   WORD_W-1:0] rd_data;
-  logic                         rd_last = 1'b0;
-  logic                         rd_err = 1'b0;
+  cache_bus bus (.clk(clk));
 
   vtnr_cache u_cache (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_ctx_table      (ctx_table),
-      .i_slot_commit    (slot_commit),
-      .i_est_post_valid (est_post_valid),
-      .o_est_post_ready (est_post_ready),
-      .i_est_post       (est_post),
-      .i_warp_post_valid(warp_post_valid),
-      .o_warp_post_ready(warp_post_ready),
-      .i_warp_post      (warp_post),
-      .i_est_req_valid  (est_req_valid),
-      .o_est_req_ready  (est_req_ready),
-      .i_est_req        (est_req),
-      .o_est_rsp_valid  (est_rsp_valid),
-      .o_est_rsp        (est_rsp),
-      .i_warp_req_valid (warp_req_valid),
-      .o_warp_req_ready (warp_req_ready),
-      .i_warp_req       (warp_req),
-      .o_warp_rsp_valid (warp_rsp_valid),
-      .o_warp_rsp       (warp_rsp),
-      .o_rd_req_valid   (rd_req_valid),
-      .i_rd_req_ready   (rd_req_ready),
-      .o_rd_req         (rd_req),
-      .i_rd_valid       (rd_valid),
-      .i_rd_data        (rd_data),
-      .i_rd_last        (rd_last),
-      .i_rd_err         (rd_err)
+      .i_clk             (clk),
+      .i_rst_n           (bus.rst_n),
+      .i_ctx_table       (bus.ctx_table),
+      .i_slot_commit     (bus.slot_commit),
+      .i_slot_alloc_valid(bus.slot_alloc_valid),
+      .i_slot_alloc      (bus.slot_alloc),
+      .i_post_valid      (bus.post_valid),
+      .o_post_ready      (bus.post_ready),
+      .i_post            (bus.post),
+      .o_post_handle     (bus.post_handle),
+      .i_est_req_valid   (bus.req_valid[EST]),
+      .o_est_req_ready   (bus.req_ready[EST]),
+      .i_est_req         (bus.req[EST]),
+      .o_est_rsp_valid   (bus.rsp_valid[EST]),
+      .o_est_rsp         (bus.rsp[EST]),
+      .i_warp_req_valid  (bus.req_valid[WARP]),
+      .o_warp_req_ready  (bus.req_ready[WARP]),
+      .i_warp_req        (bus.req[WARP]),
+      .o_warp_rsp_valid  (bus.rsp_valid[WARP]),
+      .o_warp_rsp        (bus.rsp[WARP]),
+      .i_release_valid   (bus.release_valid),
+      .o_release_ready   (bus.release_ready),
+      .i_release_handle  (bus.release_handle),
+      .o_rd_req_valid    (bus.rd_req_valid),
+      .i_rd_req_ready    (bus.rd_req_ready),
+      .o_rd_req          (bus.rd_req),
+      .i_rd_valid        (bus.rd_valid),
+      .i_rd_data         (bus.rd_data),
+      .i_rd_last         (bus.rd_last),
+      .i_rd_err          (bus.rd_err)
   );
 
   // ===========================================================================
-  // Frames and memory
+  // Random numbers
   // ===========================================================================
 
-  typedef struct {
-    int unsigned     width;
-    int unsigned     height;
-    bit              block16;
-    int unsigned     depth;
-    int unsigned     hist_depth;
-    longint unsigned base[NUM_SLOTS];
-  } setup_t;
+  class Rng;
+    logic [63:0] state;
 
-  typedef struct {
-    int              setup;
-    int unsigned     slot;
-    int              first;           // first frame of its history
-    int              fail_row;        // -1 when every write of the frame succeeds
-    int unsigned     fail_row_noise;  // fail_row field while the slot is not failed
-    longint unsigned alloc_cycle;
-    int              late_row;        // failure reported after the row was committed, -1 when none
-    longint unsigned late_cycle;
-  } frame_t;
+    function new(longint unsigned seed);
+      state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h0123_4567_89AB_CDEF;
+      if (state == 0) state = 64'd1;
+    endfunction
 
-  typedef struct {
-    int              frame;
-    int unsigned     ctx;
-    int unsigned     ref_index;
-    int              x;
-    int              y;
-    longint unsigned issued;
-    longint unsigned accepted;
-    bit              waited;
-  } read_t;
+    function logic [63:0] next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 7);
+      state = state ^ (state << 17);
+      return state;
+    endfunction
 
-  typedef struct {
-    int unsigned ctx;
-    int          x0;
-    int          y0;
-    int unsigned width;
-    int unsigned height;
-  } post_t;
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(next() % 64'(high - low + 1));
+    endfunction
 
-  typedef struct {
-    longint unsigned addr;
-    int unsigned     beats;
-    int unsigned     beat;
-    longint unsigned ready_cycle;
-    int              frame;
-  } refill_t;
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+  endclass
 
-  string mode;
-  int unsigned seed;
-  int unsigned errors = 0;
-  longint unsigned cycle = 0;
-  longint unsigned last_progress = 0;
-
-  setup_t setups[2];
-  frame_t frames[FRAMES];
-  int frame_of_ctx[NUM_CTX];
-  int allocated = 0;  // frames allocated so far
-  int unsigned reads_per_port;
-  longint unsigned slot_step = 64'h2_0000;
-
-  logic [WORD_W-1:0] mem[longint unsigned];
-  bit tile_error[int][int];  // frame, then strip * 1024 + tile
-
-  // port queues
-  read_t to_issue[NUM_PORTS][$];
-  read_t to_check[NUM_PORTS][$];
-  post_t posts[NUM_PORTS][$];
-  refill_t refills[NUM_REFS][$];
-
-  // writer
-  int writer_frame = 0;
-  int writer_row = 0;
-  int writer_wait = 0;
-  int unsigned writer_gap_max = 120;
-
-  // statistics
-  int unsigned reads_checked = 0;
-  int unsigned reads_waited = 0;
-  int unsigned reads_off_x = 0;
-  int unsigned reads_off_y = 0;
-  int unsigned poison_burst = 0;
-  int unsigned poison_slot = 0;
-  int unsigned posts_taken = 0;
-  int unsigned refill_count = 0;
-  int unsigned refill_err_beats = 0;
-  int unsigned late_failures = 0;
-  longint unsigned latency_min = 64'hFFFF_FFFF;
-  longint unsigned latency_max = 0;
-
-  function automatic void fail(string what);
-    errors++;
-    if (errors <= 20) $display("ERROR mode %s seed %0d cycle %0d: %s", mode, seed, cycle, what);
-  endfunction
-
-  // ===========================================================================
-  // Geometry, written from the frame storage rules
-  // ===========================================================================
-
-  function automatic int unsigned block_size(int frame);
-    return setups[frames[frame].setup].block16 ? 16 : 8;
-  endfunction
-
-  function automatic int unsigned frame_width(int frame);
-    return setups[frames[frame].setup].width;
-  endfunction
-
-  function automatic int unsigned frame_height(int frame);
-    return setups[frames[frame].setup].height;
-  endfunction
-
-  function automatic int unsigned height_pad(int frame);
-    return (frame_height(frame) + 15) / 16 * 16;
-  endfunction
-
-  function automatic int unsigned blocks_y(int frame);
-    return (frame_height(frame) + block_size(frame) - 1) / block_size(frame);
-  endfunction
-
-  function automatic longint unsigned slot_base(int frame);
-    return setups[frames[frame].setup].base[frames[frame].slot];
-  endfunction
-
-  function automatic longint unsigned line_addr(int frame, int strip, int line);
-    return slot_base(frame) + longint'(strip * height_pad(frame) + line) * BEAT_BYTES;
-  endfunction
-
-  function automatic logic [15:0] pixel(int frame, int x, int y);
-    logic [31:0] hash;
-    int unsigned depth;
-    hash  = (32'(frame) * 32'h9E37_79B1) ^ (32'(x) * 32'h85EB_CA77) ^ (32'(y) * 32'hC2B2_AE3D);
-    hash  = hash ^ (hash >> 15);
-    hash  = hash * 32'h2C1B_3C6D;
-    hash  = hash ^ (hash >> 12);
-    depth = setups[frames[frame].setup].depth;
-    return hash[15:0] & ((depth == 3) ? 16'hFFFF : 16'((1 << (8 + 2 * depth)) - 1));
+  function automatic logic [63:0] mix64(logic [63:0] value);
+    logic [63:0] z;
+    z = value;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
   endfunction
 
   function automatic int clamp(int value, int low, int high);
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
-  // block row of a tile, the unit of the commit counters and of fail_row
-  function automatic int unsigned tile_row(int frame, int tile);
-    return (tile * TILE_LINES) / block_size(frame);
-  endfunction
-
-  // rows that must be committed before a tile may be fetched
-  function automatic int unsigned rows_needed(int frame, int tile);
-    int unsigned last_line;
-    last_line = tile * TILE_LINES + TILE_LINES - 1;
-    if (last_line > blocks_y(frame) * block_size(frame) - 1)
-      last_line = blocks_y(frame) * block_size(frame) - 1;
-    return last_line / block_size(frame) + 1;
-  endfunction
-
-  // a late failure applies to reads issued after it, and either way to reads in flight then
-  function automatic bit tile_poisoned(int frame, int strip, int tile, longint unsigned issued,
-                                       output bit by_slot, output bit either);
-    int row;
-    row = int'(tile_row(frame, tile));
-    either = 1'b0;
-    by_slot = frames[frame].fail_row >= 0 && row >= frames[frame].fail_row;
-    if (frames[frame].late_row >= 0 && row >= frames[frame].late_row) begin
-      if (issued > frames[frame].late_cycle + 2) by_slot = 1'b1;
-      else if (cycle >= frames[frame].late_cycle) either = 1'b1;
-    end
-    return by_slot || (tile_error.exists(frame) && tile_error[frame].exists(strip * 1024 + tile));
-  endfunction
-
   // ===========================================================================
-  // Setups and frames
+  // Records
   // ===========================================================================
 
-  function automatic void make_setups();
-    int unsigned order[NUM_SLOTS];
-    for (int s = 0; s < NUM_SLOTS; s++) order[s] = s;
-    order.shuffle();
-    for (int i = 0; i < 2; i++) begin
-      setups[i].width      = $urandom_range(64, 200);
-      setups[i].height     = $urandom_range(64, 150);
-      setups[i].block16    = $urandom_range(0, 1);
-      setups[i].depth      = $urandom_range(0, 3);
-      setups[i].hist_depth = (i == 0) ? 5 : $urandom_range(2, 5);
-      // the second setup reuses the first one's slot memory in another order
-      for (int s = 0; s < NUM_SLOTS; s++)
-      setups[i].base[s] = BASE_A + longint'((i == 0) ? s : order[s]) * slot_step;
-    end
-    if (mode == "edges") begin
-      setups[0].width  = 64;
-      setups[0].height = 64;
-      setups[1].width  = 65;
-      setups[1].height = 71;
-    end
-    if (mode == "large") begin
-      setups[0].width  = MAX_WIDTH;
-      setups[0].height = $urandom_range(64, 80);
-      setups[1].width  = $urandom_range(MAX_WIDTH / 2, MAX_WIDTH - 1);
-      setups[1].height = $urandom_range(64, 80);
-    end
-  endfunction
+  typedef class ReadOp;
 
-  function automatic cfg_t cfg_of(int setup);
-    cfg_t cfg;
-    cfg              = '0;
-    cfg.width        = DIM_W'(setups[setup].width);
-    cfg.height       = DIM_W'(setups[setup].height);
-    cfg.depth        = depth_e'(setups[setup].depth);
-    cfg.block16      = setups[setup].block16;
-    cfg.search_range = RANGE_W'(16);
-    cfg.hist_depth   = 3'(setups[setup].hist_depth);
-    cfg.excl_mult    = 8'd48;
-    cfg.cut_fraction = 8'd128;
-    cfg.weight       = 9'd256;
-    for (int s = 0; s < NUM_SLOTS; s++)
-    cfg.slot_base[s] = PAGE_W'(setups[setup].base[s] >> PAGE_BITS);
-    return cfg;
-  endfunction
+  class Window;
+    int          cache;
+    int          handle;
+    int          frame;
+    int          ctx;
+    int          slot;
+    int          gen;
+    bit          fine;
+    int          x0;
+    int          y0;
+    int          width;
+    int          height;
+    int          strip0;
+    int          strip1;
+    int          trow0;
+    int          trow1;
+    longint      posted;
+    longint      released;
+    int          reads_total;
+    int          reads_done;
+    ReadOp       answered[$];
+    bit          safe;
+    int          border;  // 0 inside, then the first border crossed: left, right, top, bottom
+  endclass
 
-  function automatic int num_refs(int frame);
-    int history;
-    history = frame - frames[frame].first;
-    return (history < int'(setups[frames[frame].setup].hist_depth) - 1) ? history :
-        int'(setups[frames[frame].setup].hist_depth) - 1;
-  endfunction
+  class ReadOp;
+    Window  win;
+    int     port;
+    int     x;
+    int     y;
+    longint offered;
+    longint accepted;
+    longint responded;
+    longint port_free;  // previous response of the port
+    longint beats_end;  // refill beats into the cache up to the response
+    string  note;  // the other port's oldest read when this one was answered late
+  endclass
 
-  function automatic ctx_t ctx_of(int frame);
-    ctx_t ctx;
-    ctx          = '0;
-    ctx.valid    = 1'b1;
-    ctx.frame    = FRAME_W'(frame);
-    ctx.cfg      = cfg_of(frames[frame].setup);
-    ctx.geom     = geom_of(ctx.cfg);
-    ctx.slot     = SLOT_W'(frames[frame].slot);
-    ctx.num_refs = 3'(num_refs(frame));
-    for (int k = 0; k < NUM_REFS; k++) begin
-      ctx.ref_avail[k] = k < num_refs(frame);
-      ctx.ref_slot[k]  = SLOT_W'((k < num_refs(frame)) ? frames[frame-1-k].slot : 0);
-    end
-    return ctx;
-  endfunction
+  class Burst;
+    int          cache;
+    longint      addr;
+    int          slot;
+    int          gen;
+    int          strip;
+    int          trow;
+    bit          err;
+    logic [7:0]  err_beats;
+    longint      due;
+    int          beat;
+  endclass
 
   // ===========================================================================
-  // Frame writer and commit counters
+  // Coverage
   // ===========================================================================
 
-  function automatic void write_row(int frame, int row);
-    int unsigned b = block_size(frame);
-    for (int line = row * int'(b); line < (row + 1) * int'(b); line++) begin
-      for (int strip = 0; strip < (frame_width(frame) + 15) / 16; strip++) begin
-        logic [WORD_W-1:0] word;
-        for (int i = 0; i < STRIP_PIXELS; i++)
-        word[i*16+:16] = pixel(
-            frame,
-            clamp(
-                strip * 16 + i, 0, frame_width(frame) - 1
-            ),
-            clamp(
-                line, 0, frame_height(frame) - 1)
-        );
-        mem[line_addr(frame, strip, line)>>5] = word;
-      end
-    end
-  endfunction
+  class Coverage;
+    int kind;  // 0 hit, 1 pending hit, 2 miss
+    int port;
+    int poison;  // 0 none, 1 burst, 2 slot row, 3 both
+    bit stall_pending;
+    int outside;  // 0 inside, 1 columns outside, 2 line outside
+    int post_event;  // 0 taken at once, 1 table full, 2 slots exhausted, 3 other wait
+    bit fine;
+    int border;
+    bit commit_wait;
+    bit refill_err;
+    bit refetch;
 
-  // the context table and commit state have this one driver
-  int alloc_pending = -1;
-  int late_pending_frame = -1;
-  int late_pending_row = 0;
+    covergroup cg_read;
+      cp_kind: coverpoint kind {bins hit = {0}; bins pending_hit = {1}; bins miss = {2};}
+      cp_port: coverpoint port {bins est = {0}; bins warp = {1};}
+      cp_poison: coverpoint poison {bins none = {0}; bins burst = {1}; bins slot_row = {2};
+                                    bins both = {3};}
+      cp_stall: coverpoint stall_pending {bins no_stall = {0}; bins stall_on_pending = {1};}
+      cp_outside: coverpoint outside {bins in_frame = {0}; bins columns = {1}; bins line = {2};}
+      x_kind_port: cross cp_kind, cp_port;
+    endgroup
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_table   <= '0;
-      slot_commit <= '0;
-    end
+    covergroup cg_post;
+      cp_event: coverpoint post_event {bins at_once = {0}; bins table_full = {1};
+                                       bins slots_exhausted = {2}; bins other_wait = {3};}
+      cp_fine: coverpoint fine {bins composer = {0}; bins fine = {1};}
+      cp_border: coverpoint border {bins in_frame = {0}; bins left = {1}; bins right = {2};
+                                    bins top = {3}; bins bottom = {4};}
+    endgroup
 
-    if (late_pending_frame >= 0) begin
-      slot_commit[frames[late_pending_frame].slot].failed   <= 1'b1;
-      slot_commit[frames[late_pending_frame].slot].fail_row <= BY_W'(late_pending_row);
-      frames[late_pending_frame].late_row = late_pending_row;
-      frames[late_pending_frame].late_cycle = cycle;
-      late_pending_frame = -1;
-    end
+    covergroup cg_refill;
+      cp_commit_wait: coverpoint commit_wait {bins ready = {0}; bins waited = {1};}
+      cp_err: coverpoint refill_err {bins ok = {0}; bins error = {1};}
+      cp_refetch: coverpoint refetch {bins first = {0}; bins again = {1};}
+    endgroup
 
-    if (alloc_pending >= 0) begin
-      ctx_table[alloc_pending%NUM_CTX] <= ctx_of(alloc_pending);
-      slot_commit[frames[alloc_pending].slot] <= '{
-          pix_rows: '0,
-          dec_rows: '0,
-          field_rows: '0,
-          failed: 1'b0,
-          fail_row: BY_W'(frames[alloc_pending].fail_row_noise)
-      };
-      alloc_pending = -1;
-    end
+    function new();
+      cg_read   = new();
+      cg_post   = new();
+      cg_refill = new();
+    endfunction
+  endclass
 
-    if (rst_n && writer_frame < allocated && cycle > frames[writer_frame].alloc_cycle + 1) begin
-      if (writer_wait > 0) begin
-        writer_wait--;
-      end else begin
-        int unsigned slot;
-        slot = frames[writer_frame].slot;
-        write_row(writer_frame, writer_row);
-        if (frames[writer_frame].fail_row == writer_row) begin
-          slot_commit[slot].failed   <= 1'b1;
-          slot_commit[slot].fail_row <= BY_W'(writer_row);
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  class Env;
+    virtual cache_bus vif;
+    Rng               rng;
+    Coverage          cov;
+
+    // configuration
+    string            mode;
+    int unsigned      seed;
+    int               width;
+    int               height;
+    int               block;
+    int               strips;
+    int               height_pad;
+    int               blocks_x;
+    int               blocks_y;
+    int               num_frames;
+    int               windows_min;
+    int               windows_max;
+    int               reads_min;
+    int               reads_max;
+    int               latency;
+    int               jitter;
+    int               rd_ready_pct;
+    int               beat_pct;
+    int               req_pct;
+    int               post_pct;
+    int               release_pct;
+    int               row_period_min;
+    int               row_period_max;
+    int               err_permille;
+    int               fail_pct;
+    bit               off_border_only;
+    bit               release_late;
+    bit               random_positions;
+    bit               post_stall_check;
+    cfg_t             cfg;
+    geom_t            geom;
+    longint           slot_base[NUM_SLOTS];
+
+    // Two register sets, taken in turn every switch_period frames, each with
+    // its own size, block size and slot bases. The history restarts at every
+    // change. The geometry above is the one in use.
+    int               switch_period;  // 0 for one register set
+    int               su_width[2];
+    int               su_height[2];
+    int               su_block[2];
+    cfg_t             su_cfg[2];
+    longint           su_base[2][NUM_SLOTS];
+
+    // time and outcome
+    longint           debug_from;
+    longint           debug_to;
+    longint           cycle;
+    longint           last_progress;
+    int               errors;
+    bit               finished;
+    int               drain;
+
+    // frames, indexed by frame number
+    int               frame_total;
+    bit               f_alloc[];
+    bit               f_started[];
+    bit               f_done[];
+    int               f_posts_left[];  // frame * NUM_REFS + cache
+    int               f_posted[];
+    int               f_live[];
+    int               f_block_next[];
+    int               f_fail_row[];  // -1 none
+    bit               f_fail_late[];
+    int               f_row_period[];
+    int               next_alloc;
+
+    // slots
+    int               s_gen[NUM_SLOTS];
+    int               s_rows[NUM_SLOTS];
+    bit               s_failed[NUM_SLOTS];
+    int               s_fail_row[NUM_SLOTS];
+    longint           s_fail_cycle[NUM_SLOTS];
+    bit               s_fail_late[NUM_SLOTS];
+    int               s_timer[NUM_SLOTS];
+    int               s_noise[NUM_SLOTS];
+    int               s_max_row[NUM_REFS][NUM_SLOTS];  // highest posted block row this frame
+    ctx_t             ctx_table[NUM_CTX];
+    int               alloc_slot;  // -1 when no allocation this cycle
+
+    // windows, reads and releases
+    Window            live[NUM_REFS][$];
+    Window            gone[NUM_REFS][$];  // released in the last cycles
+    int               next_handle[NUM_REFS];
+    Window            post_cur[NUM_REFS];
+    longint           post_wait_start[NUM_REFS];
+    bit               post_saw_full[NUM_REFS];
+    bit               post_saw_exhaust[NUM_REFS];
+    int               post_unexplained[NUM_REFS];
+    ReadOp            pending[PORTS][NUM_REFS][$];
+    ReadOp            inflight[PORTS][NUM_REFS][$];
+    ReadOp            req_cur[PORTS][NUM_REFS];
+    Window            rel_cur[NUM_REFS];
+    longint           idle_since[NUM_REFS];
+
+    // refills
+    Burst             dma_q[NUM_REFS][$];
+    int               dma_outstanding;
+    int               beat_cache;  // -1 when no beat is driven
+    dma_rd_req_t      rd_req_last[NUM_REFS];
+    bit               rd_req_wait[NUM_REFS];
+    longint           tile_issue[longint];
+    longint           tile_done[longint];
+    int               tile_refills[longint];
+    bit               tile_posted[longint];
+    bit               tile_early[longint];  // posted before its row was committed
+
+    // counts
+    int               n_posts;
+    int               n_reads;
+    int               n_checked_pixels;
+    int               n_releases;
+    int               n_refills;
+    int               n_allocs;
+    int               n_hit;
+    int               n_pending_hit;
+    int               n_miss;
+    int               n_poison_burst;
+    int               n_poison_slot;
+    int               n_table_full;
+    int               n_exhausted;
+    int               n_stall_pending;
+    int               n_commit_wait;
+    int               n_either;
+    int               n_port_alone;
+    int               n_timed;
+    int               max_ready_wait;
+    longint           beats_total[NUM_REFS];
+    longint           last_rsp[PORTS][NUM_REFS];
+    longint           beat_history[NUM_REFS][BEAT_HISTORY];
+
+    // running counts per cache for the report of a late read
+    longint           n_post_held[NUM_REFS];
+    longint           n_release_taken[NUM_REFS];
+    longint           n_refill_taken[NUM_REFS];
+    longint           n_answers[PORTS][NUM_REFS];
+    longint           event_history[NUM_REFS][BEAT_HISTORY][5];
+
+    function new(virtual cache_bus bus);
+      vif    = bus;
+      cov    = new();
+      errors = 0;
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      if (errors <= 20) $display("ERROR mode %s seed %0d cycle %0d: %s", mode, seed, cycle, what);
+    endfunction
+
+    // =========================================================================
+    // Configuration
+    // =========================================================================
+
+    function void configure();
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      if (!$value$plusargs("mode=%s", mode)) mode = "random";
+      rng = new(seed);
+      if (!$value$plusargs("block=%d", block)) block = rng.chance(50) ? 16 : 8;
+
+      width            = rng.range(64, 320);
+      height           = rng.range(64, 240);
+      num_frames       = 14;
+      windows_min      = 24;
+      windows_max      = 48;
+      reads_min        = 1;
+      reads_max        = 6;
+      latency          = 200;
+      jitter           = 40;
+      rd_ready_pct     = 80;
+      beat_pct         = 85;
+      req_pct          = 60;
+      post_pct         = 50;
+      release_pct      = 50;
+      row_period_min   = 300;
+      row_period_max   = 900;
+      err_permille     = 0;
+      fail_pct         = 0;
+      off_border_only  = 1'b0;
+      release_late     = 1'b0;
+      random_positions = 1'b0;
+      post_stall_check = 1'b1;
+
+      case (mode)
+        "random": ;
+        "resize": num_frames = 24;
+        "stall": begin
+          latency      = 400;
+          jitter       = 200;
+          rd_ready_pct = 20;
+          beat_pct     = 30;
+          req_pct      = 25;
+          post_pct     = 25;
+          release_pct  = 20;
+          num_frames   = 8;
+          windows_min  = 16;
+          windows_max  = 32;
         end
-        slot_commit[slot].pix_rows   <= BY_W'(writer_row + 1);
-        slot_commit[slot].dec_rows   <= BY_W'(writer_row + 1);
-        slot_commit[slot].field_rows <= BY_W'(writer_row + 1);
-        writer_row++;
-        writer_wait = $urandom_range(0, writer_gap_max);
-        if (writer_row == int'(blocks_y(writer_frame))) begin
-          writer_row = 0;
-          writer_frame++;
+        "edges": begin
+          width           = rng.range(64, 100);
+          height          = rng.range(64, 100);
+          off_border_only = 1'b1;
+        end
+        "pressure": begin
+          width          = rng.range(480, 640);
+          height         = rng.range(160, 240);
+          num_frames     = 6;
+          windows_min    = 70;
+          windows_max    = 90;
+          reads_min      = 1;
+          reads_max      = 3;
+          release_late   = 1'b1;
+          random_positions = 1'b1;
+          req_pct        = 80;
+          post_pct       = 90;
+        end
+        "errors": begin
+          err_permille = 150;
+          fail_pct     = 60;
+        end
+        "reuse": begin
+          width          = rng.range(64, 80);
+          height         = rng.range(64, 72);
+          num_frames     = 24;
+          windows_min    = 16;
+          windows_max    = 24;
+          row_period_min = 20;
+          row_period_max = 80;
+        end
+        "soak": begin
+          width        = rng.range(64, 400);
+          height       = rng.range(64, 240);
+          num_frames   = 60;
+          windows_min  = 24;
+          windows_max  = 64;
+          err_permille = 30;
+          fail_pct     = 25;
+        end
+        default: fail($sformatf("unknown mode %s", mode));
+      endcase
+      void'($value$plusargs("latency=%d", latency));
+      void'($value$plusargs("frames=%d", num_frames));
+      void'($value$plusargs("width=%d", width));
+      void'($value$plusargs("height=%d", height));
+      if ($test$plusargs("no_post_stall_check")) post_stall_check = 1'b0;
+      if (!$value$plusargs("debug_from=%d", debug_from)) debug_from = -1;
+      if (!$value$plusargs("debug_to=%d", debug_to)) debug_to = debug_from + 1000;
+
+      switch_period = 0;
+      if (mode == "resize") switch_period = 5;
+      if (mode == "soak") switch_period = num_frames / 2;
+      for (int su = 0; su < 2; su++) begin
+        if (su == 1) begin
+          width  = rng.range(64, 320);
+          height = rng.range(64, 240);
+          if (mode == "resize") block = 24 - block;
+        end
+        make_setup(su);
+      end
+      frame_total = FIRST_FRAME + num_frames;
+      use_setup(0);
+      make_frames();
+    endfunction
+
+    function void make_setup(int su);
+      int order[NUM_SLOTS];
+      longint page;
+
+      cfg              = '0;
+      cfg.width        = DIM_W'(width);
+      cfg.height       = DIM_W'(height);
+      cfg.depth        = DEPTH_16;
+      cfg.block16      = (block == 16);
+      cfg.search_range = RANGE_W'(16);
+      cfg.hist_depth   = 3'd5;
+      cfg.excl_mult    = 8'd48;
+      cfg.cut_fraction = 8'd128;
+      cfg.weight       = 9'd256;
+      geom             = geom_of(cfg);
+
+      // slots in a shuffled order with gaps between them
+      page = (64'h0_0123_4000 >> PAGE_BITS) + longint'(su * 3);
+      for (int s = 0; s < NUM_SLOTS; s++) order[s] = s;
+      for (int s = NUM_SLOTS - 1; s > 0; s--) begin
+        int j;
+        int t;
+        j        = rng.range(0, s);
+        t        = order[s];
+        order[s] = order[j];
+        order[j] = t;
+      end
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        cfg.slot_base[order[i]] = PAGE_W'(page);
+        su_base[su][order[i]]   = page << PAGE_BITS;
+        page                    = page + longint'(geom.slot_pages) + longint'(rng.range(0, 3));
+      end
+      su_width[su]  = width;
+      su_height[su] = height;
+      su_block[su]  = block;
+      su_cfg[su]    = cfg;
+    endfunction
+
+    function int setup_of(int frame);
+      if (switch_period == 0 || frame < FIRST_FRAME) return 0;
+      return ((frame - FIRST_FRAME) / switch_period) % 2;
+    endfunction
+
+    function int setup_first(int frame);
+      if (switch_period == 0 || frame < FIRST_FRAME + switch_period) return 0;
+      return FIRST_FRAME + (frame - FIRST_FRAME) / switch_period * switch_period;
+    endfunction
+
+    function void use_setup(int su);
+      width      = su_width[su];
+      height     = su_height[su];
+      block      = su_block[su];
+      cfg        = su_cfg[su];
+      geom       = geom_of(cfg);
+      strips     = (width + 15) / 16;
+      height_pad = (height + 15) / 16 * 16;
+      blocks_x   = (width + block - 1) / block;
+      blocks_y   = (height + block - 1) / block;
+      for (int s = 0; s < NUM_SLOTS; s++) slot_base[s] = su_base[su][s];
+    endfunction
+
+    function int rows_of(int gen);
+      return (su_height[setup_of(gen)] + su_block[setup_of(gen)] - 1) / su_block[setup_of(gen)];
+    endfunction
+
+    function void make_frames();
+      f_alloc      = new[frame_total];
+      f_started    = new[frame_total];
+      f_done       = new[frame_total];
+      f_posts_left = new[frame_total * NUM_REFS];
+      f_posted     = new[frame_total * NUM_REFS];
+      f_live       = new[frame_total];
+      f_block_next = new[frame_total * NUM_REFS];
+      f_fail_row   = new[frame_total];
+      f_fail_late  = new[frame_total];
+      f_row_period = new[frame_total];
+      for (int f = 0; f < frame_total; f++) begin
+        use_setup(setup_of(f));
+        f_alloc[f]      = (f < FIRST_FRAME);
+        f_started[f]    = (f < FIRST_FRAME);
+        f_done[f]       = (f < FIRST_FRAME);
+        f_live[f]       = 0;
+        f_fail_row[f]   = -1;
+        f_fail_late[f]  = 1'b0;
+        f_row_period[f] = rng.range(row_period_min, row_period_max);
+        if (rng.chance(fail_pct)) begin
+          f_fail_row[f]  = rng.range(0, blocks_y - 1);
+          f_fail_late[f] = (f >= FIRST_FRAME) && rng.chance(50);
+        end
+        for (int k = 0; k < NUM_REFS; k++) begin
+          f_posts_left[f*NUM_REFS+k] = (f < FIRST_FRAME || f - 1 - k < setup_first(f)) ? 0 :
+              rng.range(windows_min, windows_max);
+          f_posted[f*NUM_REFS+k]     = 0;
+          f_block_next[f*NUM_REFS+k] = rng.range(0, blocks_x * blocks_y - 1);
         end
       end
-    end
-  end
+      next_alloc = FIRST_FRAME;
+      use_setup(0);
 
-  // ===========================================================================
-  // DMA responder
-  // ===========================================================================
+      for (int c = 0; c < NUM_CTX; c++) ctx_table[c] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        s_gen[s]        = -1;
+        s_rows[s]       = 0;
+        s_failed[s]     = 1'b0;
+        s_fail_row[s]   = 0;
+        s_fail_cycle[s] = 0;
+        s_fail_late[s]  = 1'b0;
+        s_timer[s]      = 0;
+        s_noise[s]      = rng.range(0, blocks_y);
+        for (int k = 0; k < NUM_REFS; k++) s_max_row[k][s] = -1;
+      end
+      for (int f = 0; f < FIRST_FRAME; f++) begin
+        s_gen[f]  = f;
+        s_rows[f] = blocks_y;
+        if (f_fail_row[f] >= 0) begin
+          s_failed[f]   = 1'b1;
+          s_fail_row[f] = f_fail_row[f];
+        end
+      end
+      for (int f = 0; f < FIRST_FRAME; f++) ctx_table[f%NUM_CTX] = ctx_of(f);
 
-  function automatic int unsigned committed_rows(int unsigned slot);
-    return int'(slot_commit[slot].pix_rows);
-  endfunction
-
-  // which frame and tile a refill address names, -1 when none
-  function automatic int locate(int unsigned requester, dma_rd_req_t request, output int strip,
-                                output int tile);
-    ctx_t ctx;
-    int frame;
-    longint unsigned offset;
-    longint unsigned region_bytes;
-    ctx   = ctx_table[request.ctx];
-    strip = 0;
-    tile  = 0;
-    if (!ctx.valid || !ctx.ref_avail[requester]) begin
-      fail($sformatf(
-           "refill on requester %0d names ctx %0d, which has no reference %0d",
-           requester,
-           request.ctx,
-           requester
-           ));
-      return -1;
-    end
-    if (ctx.ref_slot[requester] != request.slot)
-      fail($sformatf(
-           "refill on requester %0d slot %0d, ctx %0d reference is in slot %0d",
-           requester,
-           request.slot,
-           request.ctx,
-           ctx.ref_slot[requester]
-           ));
-    frame = frame_of_ctx[request.ctx] - 1 - int'(requester);
-    if (frame < 0 || frames[frame].slot != request.slot) return -1;
-    region_bytes = longint'((frame_width(frame) + 15) / 16 * height_pad(frame)) * BEAT_BYTES;
-    offset       = longint'(request.addr) - slot_base(frame);
-    if (longint'(request.addr) < slot_base(frame) || offset >= region_bytes) begin
-      fail($sformatf(
-           "refill address 0x%0h outside the frame region of slot %0d", request.addr, request.slot
-           ));
-      return -1;
-    end
-    strip = int'(offset / BEAT_BYTES) / int'(height_pad(frame));
-    tile  = (int'(offset / BEAT_BYTES) % int'(height_pad(frame))) / TILE_LINES;
-    if ((offset / BEAT_BYTES) % TILE_LINES != 0 || request.beats != TILE_LINES)
-      fail($sformatf(
-           "refill 0x%0h of %0d beats is not one aligned 8-line tile", request.addr, request.beats
-           ));
-    return frame;
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      // take refill requests
       for (int k = 0; k < NUM_REFS; k++) begin
-        if (rd_req_valid[k] && rd_req_ready[k]) begin
-          refill_t refill;
-          int      frame;
-          int      strip;
-          int      tile;
-          frame = locate(k, rd_req[k], strip, tile);
-          if (frame >= 0 && committed_rows(frames[frame].slot) < rows_needed(frame, tile))
-            fail($sformatf(
-                 "refill of frame %0d slot %0d strip %0d tile %0d before its rows are committed (%0d of %0d)",
-                 frame,
-                 frames[frame].slot,
-                 strip,
-                 tile,
-                 committed_rows(
-                     frames[frame].slot
-                 ),
-                 rows_needed(
-                     frame, tile
-                 )
-                 ));
-          refill.addr        = rd_req[k].addr;
-          refill.beats       = rd_req[k].beats;
-          refill.beat        = 0;
-          refill.ready_cycle = cycle + $urandom_range(4, 60);
-          refill.frame       = frame;
-          refills[k].push_back(refill);
-          refill_count++;
-        end
-        rd_req_ready[k] <= $urandom_range(0, 99) < 70;
+        next_handle[k]      = 0;
+        post_cur[k]         = null;
+        rel_cur[k]          = null;
+        post_unexplained[k] = 0;
+        idle_since[k]       = 0;
+        rd_req_wait[k]      = 1'b0;
+        beats_total[k]      = 0;
+        for (int p = 0; p < PORTS; p++) last_rsp[p][k] = 0;
+        for (int i = 0; i < BEAT_HISTORY; i++) beat_history[k][i] = 0;
+        for (int p = 0; p < PORTS; p++) req_cur[p][k] = null;
       end
+      beat_cache      = -1;
+      alloc_slot      = -1;
+      dma_outstanding = 0;
+      cycle           = 0;
+      last_progress   = 0;
+      finished        = 1'b0;
+      drain           = 0;
 
-      // one beat a cycle on the shared bus
-      rd_valid <= '0;
-      rd_last  <= 1'b0;
-      rd_err   <= 1'b0;
-      if ($urandom_range(0, 99) < 85) begin
-        int candidates[$];
-        candidates.delete();
-        for (int k = 0; k < NUM_REFS; k++)
-        if (refills[k].size() > 0 && refills[k][0].ready_cycle <= cycle) candidates.push_back(k);
-        if (candidates.size() > 0) begin
-          int k;
-          longint unsigned addr;
-          bit beat_err;
-          k = candidates[$urandom_range(0, candidates.size()-1)];
-          addr = refills[k][0].addr + longint'(refills[k][0].beat) * BEAT_BYTES;
-          beat_err = 1'b0;
-          if (refills[k][0].frame >= 0) begin
-            int frame;
-            int offset;
-            int strip;
-            int tile;
-            frame  = refills[k][0].frame;
-            offset = int'((addr - slot_base(frame)) / BEAT_BYTES);
-            strip  = offset / int'(height_pad(frame));
-            tile   = (offset % int'(height_pad(frame))) / TILE_LINES;
-            // one beat of a failing tile carries the error and the others answer OKAY
-            if (tile_error.exists(
-                    frame
-                ) && tile_error[frame].exists(
-                    strip * 1024 + tile
-                ) && (offset % TILE_LINES) == (strip + tile) % TILE_LINES)
-              beat_err = 1'b1;
+      $display("CONFIG mode %s seed %0d size %0dx%0d B %0d frames %0d latency %0d err %0d/1000 fail %0d%%",
+               mode, seed, width, height, block, num_frames, latency, err_permille, fail_pct);
+      if (switch_period > 0)
+        $display("CONFIG every %0d frames switches to and from size %0dx%0d B %0d", switch_period,
+                 su_width[1], su_height[1], su_block[1]);
+    endfunction
+
+    function ctx_t ctx_of(int frame);
+      ctx_t ctx;
+      ctx          = '0;
+      ctx.valid    = 1'b1;
+      ctx.frame    = FRAME_W'(frame);
+      ctx.cfg      = su_cfg[setup_of(frame)];
+      ctx.geom     = geom_of(ctx.cfg);
+      ctx.slot     = SLOT_W'(frame % NUM_SLOTS);
+      ctx.num_refs = 3'((frame - setup_first(frame) < NUM_REFS) ? frame - setup_first(frame) : NUM_REFS);
+      for (int k = 0; k < NUM_REFS; k++) begin
+        ctx.ref_avail[k] = (frame - 1 - k >= setup_first(frame));
+        ctx.ref_slot[k]  = SLOT_W'(ctx.ref_avail[k] ? (frame - 1 - k) % NUM_SLOTS : 0);
+      end
+      return ctx;
+    endfunction
+
+    // =========================================================================
+    // Reference frames in DRAM
+    // =========================================================================
+
+    function logic [PIXEL_W-1:0] pixel(int gen, int x, int y);
+      logic [63:0] h;
+      h = mix64(64'(seed) * 64'h1000_0001 ^ (64'(gen) << 40) ^ (64'(x) << 20) ^ 64'(y));
+      return h[PIXEL_W-1:0];
+    endfunction
+
+    // content of strip line (x, y) of the frame region, as the write-out stores it
+    function logic [PIXEL_W-1:0] stored(int gen, int x, int y);
+      use_setup(setup_of(gen));
+      if (y >= blocks_y * block) return PIXEL_W'(mix64(64'hDEAD ^ (64'(gen) << 32) ^ 64'(x * 4096 + y)));
+      return pixel(gen, (x > width - 1) ? width - 1 : x, (y > height - 1) ? height - 1 : y);
+    endfunction
+
+    function bit burst_error(int gen, int strip, int trow);
+      logic [63:0] h;
+      if (err_permille == 0) return 1'b0;
+      h = mix64(64'(seed) * 64'h7777 ^ (64'(gen) << 36) ^ (64'(strip) << 16) ^ 64'(trow) ^ 64'h5A5A_0000_0000_0000);
+      return int'(h % 1000) < err_permille;
+    endfunction
+
+    function longint tile_key(int cache, int gen, int strip, int trow);
+      return (longint'(cache) << 56) | (longint'(gen) << 32) | (longint'(strip) << 16) | longint'(trow);
+    endfunction
+
+    function int tile_block_row(int gen, int trow);
+      return trow * TILE_LINES / su_block[setup_of(gen)];
+    endfunction
+
+    // =========================================================================
+    // Frames and slots
+    // =========================================================================
+
+    // A release is applied over the cycles after it is taken, so a slot is
+    // allocated only once its windows have been released for 40 cycles.
+    function bit slot_busy(int slot);
+      for (int k = 0; k < NUM_REFS; k++) begin
+        foreach (live[k][i]) if (live[k][i].slot == slot) return 1'b1;
+        foreach (gone[k][i]) if (gone[k][i].slot == slot) return 1'b1;
+        if (post_cur[k] != null && post_cur[k].slot == slot) return 1'b1;
+        foreach (dma_q[k][i]) if (dma_q[k][i].slot == slot) return 1'b1;
+        if (vif.rd_req_valid[k] && int'(vif.rd_req[k].slot) == slot) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void frames_step();
+      int f;
+      int s;
+
+      // allocation of the next frame's slot
+      alloc_slot = -1;
+      f          = next_alloc;
+      if (f < frame_total && rng.chance(20)) begin
+        bit older_done;
+        older_done = 1'b1;
+        for (int g = FIRST_FRAME; g <= f - 2; g++) if (!f_done[g]) older_done = 1'b0;
+        s = f % NUM_SLOTS;
+        if (older_done && !slot_busy(s)) begin
+          alloc_slot      = s;
+          f_alloc[f]      = 1'b1;
+          s_gen[s]        = f;
+          s_rows[s]       = 0;
+          s_timer[s]      = f_row_period[f];
+          s_failed[s]     = 1'b0;
+          s_fail_late[s]  = 1'b0;
+          s_noise[s]      = rng.range(0, rows_of(f));
+          if (f_fail_row[f] >= 0 && !f_fail_late[f]) begin
+            s_failed[s]     = 1'b1;
+            s_fail_row[s]   = f_fail_row[f];
+            s_fail_cycle[s] = cycle;
           end
-          rd_valid[k] <= 1'b1;
-          rd_data     <= mem.exists(addr >> 5) ? mem[addr>>5] : '0;
-          rd_last     <= refills[k][0].beat == refills[k][0].beats - 1;
-          rd_err      <= beat_err;
-          if (beat_err) refill_err_beats++;
-          refills[k][0].beat++;
-          if (refills[k][0].beat == refills[k][0].beats) void'(refills[k].pop_front());
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Read and post drivers
-  // ===========================================================================
-
-  int unsigned request_gap_percent = 20;
-
-  function automatic cache_req_t pack_read(read_t read);
-    cache_req_t request;
-    request.ctx = CTX_W'(read.ctx);
-    request.x   = (DIM_W + 2)'(read.x);
-    request.y   = (DIM_W + 2)'(read.y);
-    return request;
-  endfunction
-
-  function automatic cache_post_t pack_post(post_t post);
-    cache_post_t packed_post;
-    packed_post.ctx    = CTX_W'(post.ctx);
-    packed_post.x0     = (DIM_W + 2)'(post.x0);
-    packed_post.y0     = (DIM_W + 2)'(post.y0);
-    packed_post.width  = 6'(post.width);
-    packed_post.height = 6'(post.height);
-    return packed_post;
-  endfunction
-
-  always @(posedge clk) begin
-    for (int k = 0; k < NUM_REFS; k++) begin
-      // acceptance time of the read last presented
-      if (rst_n && est_req_valid[k] && est_req_ready[k]) to_check[k][$].accepted = cycle;
-      if (rst_n && warp_req_valid[k] && warp_req_ready[k]) to_check[NUM_REFS+k][$].accepted = cycle;
-
-      // estimator reads
-      if (!est_req_valid[k] || est_req_ready[k]) begin
-        est_req_valid[k] <= 1'b0;
-        if (rst_n && to_issue[k].size() > 0 && $urandom_range(0, 99) >= request_gap_percent) begin
-          read_t read;
-          read = to_issue[k].pop_front();
-          read.issued = cycle;
-          est_req[k]       <= pack_read(read);
-          est_req_valid[k] <= 1'b1;
-          to_check[k].push_back(read);
+          for (int k = 0; k < NUM_REFS; k++) s_max_row[k][s] = -1;
+          ctx_table[f%NUM_CTX] = ctx_of(f);
+          next_alloc++;
+          n_allocs++;
+          last_progress = cycle;
         end
       end
 
-      // warp reads
-      if (!warp_req_valid[k] || warp_req_ready[k]) begin
-        warp_req_valid[k] <= 1'b0;
-        if (rst_n && to_issue[NUM_REFS+k].size() > 0 && $urandom_range(
-                0, 99
-            ) >= request_gap_percent) begin
-          read_t read;
-          read = to_issue[NUM_REFS+k].pop_front();
-          read.issued = cycle;
-          warp_req[k]       <= pack_read(read);
-          warp_req_valid[k] <= 1'b1;
-          to_check[NUM_REFS+k].push_back(read);
+      // start of posting, overlapping the previous frame's later posts
+      for (f = FIRST_FRAME; f < frame_total; f++) begin
+        if (!f_started[f] && f_alloc[f]) begin
+          bit prev_half;
+          prev_half = 1'b1;
+          if (f > FIRST_FRAME)
+            for (int k = 0; k < NUM_REFS; k++)
+              if (f_posts_left[(f-1)*NUM_REFS+k] > 2 * f_posted[(f-1)*NUM_REFS+k]) prev_half = 1'b0;
+          if (prev_half && rng.chance(2)) f_started[f] = 1'b1;
         end
       end
 
-      // posts
-      if (est_post_valid[k] && est_post_ready[k]) posts_taken++;
-      if (!est_post_valid[k] || est_post_ready[k]) begin
-        est_post_valid[k] <= 1'b0;
-        if (rst_n && posts[k].size() > 0) begin
-          est_post[k]       <= pack_post(posts[k].pop_front());
-          est_post_valid[k] <= 1'b1;
+      // commit counters of the frames being written
+      for (s = 0; s < NUM_SLOTS; s++) begin
+        if (s_gen[s] >= FIRST_FRAME && s_rows[s] < rows_of(s_gen[s])) begin
+          if (s_timer[s] > 0) s_timer[s]--;
+          else begin
+            s_rows[s]++;
+            s_timer[s]    = f_row_period[s_gen[s]];
+            last_progress = cycle;
+            if (f_fail_late[s_gen[s]] && !s_failed[s] && s_rows[s] == f_fail_row[s_gen[s]]) begin
+              s_failed[s]     = 1'b1;
+              s_fail_late[s]  = 1'b1;
+              s_fail_row[s]   = f_fail_row[s_gen[s]];
+              s_fail_cycle[s] = cycle;
+            end
+          end
         end
       end
-      if (warp_post_valid[k] && warp_post_ready[k]) posts_taken++;
-      if (!warp_post_valid[k] || warp_post_ready[k]) begin
-        warp_post_valid[k] <= 1'b0;
-        if (rst_n && posts[NUM_REFS+k].size() > 0) begin
-          warp_post[k]       <= pack_post(posts[NUM_REFS+k].pop_front());
-          warp_post_valid[k] <= 1'b1;
+
+      // frames done once every window is posted and released
+      for (f = FIRST_FRAME; f < frame_total; f++) begin
+        if (f_started[f] && !f_done[f] && f_live[f] == 0) begin
+          bit all;
+          all = 1'b1;
+          for (int k = 0; k < NUM_REFS; k++) if (f_posts_left[f*NUM_REFS+k] > 0) all = 1'b0;
+          if (all) f_done[f] = 1'b1;
         end
       end
-    end
-  end
+    endfunction
 
-  // ===========================================================================
-  // Response checks
-  // ===========================================================================
+    // =========================================================================
+    // Posters
+    // =========================================================================
 
-  function automatic string port_name(int port);
-    if (port < NUM_REFS) return $sformatf("est[%0d]", port);
-    return $sformatf("warp[%0d]", port - NUM_REFS);
-  endfunction
+    function Window make_window(int k, int f);
+      Window win;
+      int    b;
+      int    bx;
+      int    by;
+      win        = new();
+      win.cache  = k;
+      win.frame  = f;
+      win.ctx    = f % NUM_CTX;
+      win.gen    = f - 1 - k;
+      win.slot   = win.gen % NUM_SLOTS;
+      win.fine   = (k == 0);
+      win.width  = win.fine ? block + 6 : block + rng.range(1, 2);
+      win.height = win.fine ? block + 6 : block + rng.range(1, 2);
 
-  function automatic void check_response(int port, cache_rsp_t rsp);
-    read_t read;
-    int    frame;
-    int    width;
-    int    height;
-    int    y_in;
-    bit    first_wrong = 1'b1;
-    if (to_check[port].size() == 0) begin
-      fail($sformatf("%s response with no read open", port_name(port)));
-      return;
-    end
-    read   = to_check[port].pop_front();
-    frame  = read.frame;
-    width  = frame_width(frame);
-    height = frame_height(frame);
-    y_in   = clamp(read.y, 0, height - 1);
-    reads_checked++;
-    if (cycle - read.accepted < latency_min) latency_min = cycle - read.accepted;
-    if (cycle - read.accepted > latency_max) latency_max = cycle - read.accepted;
-    last_progress = cycle;
-
-    if (rsp.line_outside !== (read.y < 0 || read.y >= height))
-      fail($sformatf(
-           "%s ctx %0d ref %0d (%0d, %0d): line_outside %0b",
-           port_name(
-               port
-           ),
-           read.ctx,
-           read.ref_index,
-           read.x,
-           read.y,
-           rsp.line_outside
-           ));
-
-    for (int i = 0; i < SEG_PIXELS; i++) begin
-      int          x_in;
-      bit          by_slot;
-      bit          either;
-      bit          expect_poison;
-      logic [15:0] expect_pixel;
-      x_in = clamp(read.x + i, 0, width - 1);
-      expect_pixel = pixel(frame, x_in, y_in);
-      expect_poison =
-          tile_poisoned(frame, x_in / 16, y_in / TILE_LINES, read.issued, by_slot, either);
-      if (either) expect_poison = rsp.poison[i];
-      if (rsp.pixels[i] !== expect_pixel || rsp.outside[i] !== (read.x + i < 0 || read.x + i >= width)
-          || rsp.poison[i] !== expect_poison) begin
-        if (first_wrong)
-          fail($sformatf(
-               "%s frame %0d (%0dx%0d B%0d slot %0d) ctx %0d ref %0d read (%0d, %0d): pixel %0d at (%0d, %0d) expected %04h outside %0b poison %0b, got %04h %0b %0b",
-               port_name(
-                   port
-               ),
-               frame,
-               width,
-               height,
-               block_size(
-                   frame
-               ),
-               frames[frame].slot,
-               read.ctx,
-               read.ref_index,
-               read.x,
-               read.y,
-               i,
-               x_in,
-               y_in,
-               expect_pixel,
-               read.x + i < 0 || read.x + i >= width,
-               expect_poison,
-               rsp.pixels[i],
-               rsp.outside[i],
-               rsp.poison[i]
-               ));
-        first_wrong = 1'b0;
+      // blocks in raster order with local motion, and some anywhere
+      use_setup(setup_of(f));
+      b = f_block_next[f*NUM_REFS+k];
+      f_block_next[f*NUM_REFS+k] = (b + 1) % (blocks_x * blocks_y);
+      bx = b % blocks_x;
+      by = b / blocks_x;
+      if (off_border_only) begin
+        case (rng.range(0, 3))
+          0: begin
+            win.x0 = rng.range(-win.width - 6, 2 - win.width + win.width / 2);
+            win.y0 = rng.range(-win.height - 6, height + 6);
+          end
+          1: begin
+            win.x0 = rng.range(width - win.width / 2, width + 6);
+            win.y0 = rng.range(-win.height - 6, height + 6);
+          end
+          2: begin
+            win.x0 = rng.range(-win.width - 6, width + 6);
+            win.y0 = rng.range(-win.height - 6, 2 - win.height + win.height / 2);
+          end
+          default: begin
+            win.x0 = rng.range(-win.width - 6, width + 6);
+            win.y0 = rng.range(height - win.height / 2, height + 6);
+          end
+        endcase
+      end else if (!random_positions && rng.chance(75)) begin
+        win.x0 = bx * block - 3 + rng.range(-12, 12);
+        win.y0 = by * block - 3 + rng.range(-12, 12);
+      end else begin
+        win.x0 = rng.range(-win.width - 6, width + 6);
+        win.y0 = rng.range(-win.height - 6, height + 6);
       end
-      if (expect_poison && by_slot) poison_slot++;
-      else if (expect_poison) poison_burst++;
-    end
-  endfunction
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      cycle++;
+      win.border = (win.x0 < 0) ? 1 : (win.x0 + win.width > width) ? 2 : (win.y0 < 0) ? 3 :
+          (win.y0 + win.height > height) ? 4 : 0;
+      win.strip0      = clamp(win.x0, 0, width - 1) / STRIP_PIXELS;
+      win.strip1      = clamp(win.x0 + win.width - 1, 0, width - 1) / STRIP_PIXELS;
+      win.trow0       = clamp(win.y0, 0, height - 1) / TILE_LINES;
+      win.trow1       = clamp(win.y0 + win.height - 1, 0, height - 1) / TILE_LINES;
+      win.reads_total = 0;
+      win.reads_done  = 0;
+      return win;
+    endfunction
+
+    function void add_read(Window win, int x, int y);
+      ReadOp op;
+      op        = new();
+      op.win    = win;
+      op.port   = rng.chance(50) ? WARP : EST;
+      op.x      = x;
+      op.y      = y;
+      pending[op.port][win.cache].push_back(op);
+      win.reads_total++;
+    endfunction
+
+    // Every tile of a window is read at least once, as the estimators do, so
+    // no tile is still pending when the window is released, which slot
+    // allocation relies on. Random lines are read on top.
+    function void make_reads(Window win);
+      int lines[$];
+      int cols[$];
+      use_setup(setup_of(win.gen));
+      for (int t = win.trow0; t <= win.trow1; t++) begin
+        int covered;
+        int y;
+        lines.delete();
+        for (int l = win.y0; l < win.y0 + win.height; l++)
+          if (clamp(l, 0, height - 1) / TILE_LINES == t) lines.push_back(l);
+        covered = win.strip0 - 1;
+        while (covered < win.strip1) begin
+          int x;
+          cols.delete();
+          for (int c = win.x0; c < win.x0 + win.width; c++)
+            if (clamp(c, 0, width - 1) / STRIP_PIXELS == covered + 1) cols.push_back(c);
+          x = cols[rng.range(0, cols.size() - 1)];
+          y = lines[rng.range(0, lines.size() - 1)];
+          add_read(win, x, y);
+          covered = clamp(x + SEG_PIXELS - 1, 0, width - 1) / STRIP_PIXELS;
+          if (covered > win.strip1) covered = win.strip1;
+        end
+      end
+      for (int r = rng.range(reads_min, reads_max) - 1; r > 0; r--)
+        add_read(win, rng.range(win.x0, win.x0 + win.width - 1),
+                 rng.range(win.y0, win.y0 + win.height - 1));
+    endfunction
+
+    function void posters_drive();
       for (int k = 0; k < NUM_REFS; k++) begin
-        if (est_rsp_valid[k]) check_response(k, est_rsp[k]);
-        if (warp_rsp_valid[k]) check_response(NUM_REFS + k, warp_rsp[k]);
+        if (post_cur[k] == null && rng.chance(post_pct)) begin
+          int choices[$];
+          for (int f = FIRST_FRAME; f < frame_total; f++)
+            if (f_started[f] && f_posts_left[f*NUM_REFS+k] > 0) choices.push_back(f);
+          if (choices.size() > 0) begin
+            int f;
+            f                 = choices[rng.range(0, choices.size() - 1)];
+            post_cur[k]       = make_window(k, f);
+            post_wait_start[k] = cycle;
+            post_saw_full[k]   = 1'b0;
+            post_saw_exhaust[k] = 1'b0;
+            f_posts_left[f*NUM_REFS+k]--;
+            f_live[f]++;
+          end
+        end
+        vif.post_valid[k] = (post_cur[k] != null);
+        vif.post[k]       = '0;
+        if (post_cur[k] != null) begin
+          vif.post[k].ctx    = CTX_W'(post_cur[k].ctx);
+          vif.post[k].x0     = (DIM_W + 2)'(post_cur[k].x0);
+          vif.post[k].y0     = (DIM_W + 2)'(post_cur[k].y0);
+          vif.post[k].width  = 6'(post_cur[k].width);
+          vif.post[k].height = 6'(post_cur[k].height);
+        end
       end
-    end
-  end
+    endfunction
+
+    // distinct tiles per bank of the live windows, those released lately and one more
+    function bit tiles_fit(int k, Window extra, output int used0, output int used1);
+      bit seen[longint];
+      Window all[$];
+      used0 = 0;
+      used1 = 0;
+      foreach (gone[k][i]) all.push_back(gone[k][i]);
+      foreach (live[k][i]) all.push_back(live[k][i]);
+      if (extra != null) all.push_back(extra);
+      foreach (all[i]) begin
+        for (int s = all[i].strip0; s <= all[i].strip1; s++)
+          for (int t = all[i].trow0; t <= all[i].trow1; t++) begin
+            longint key;
+            key = tile_key(0, all[i].gen, s, t);
+            if (!seen.exists(key)) begin
+              seen[key] = 1'b1;
+              if (s % 2 == 0) used0++;
+              else used1++;
+            end
+          end
+      end
+      return used0 <= BANK_SLOTS && used1 <= BANK_SLOTS;
+    endfunction
+
+    // A window is safe to read when the walker can finish it without a release,
+    // so a stalled read port never holds the release of an older window.
+    function void update_safe(int k);
+      bit seen[longint];
+      int used0;
+      int used1;
+      bit ok;
+      used0 = 0;
+      used1 = 0;
+      ok    = 1'b1;
+      foreach (live[k][i]) begin
+        for (int s = live[k][i].strip0; s <= live[k][i].strip1; s++)
+          for (int t = live[k][i].trow0; t <= live[k][i].trow1; t++) begin
+            longint key;
+            key = tile_key(0, live[k][i].gen, s, t);
+            if (!seen.exists(key)) begin
+              seen[key] = 1'b1;
+              if (s % 2 == 0) used0++;
+              else used1++;
+            end
+          end
+        if (used0 > BANK_SLOTS || used1 > BANK_SLOTS) ok = 1'b0;
+        live[k][i].safe = ok;
+      end
+    endfunction
+
+    function void posters_sample();
+      for (int k = 0; k < NUM_REFS; k++) begin
+        Window win;
+        win = post_cur[k];
+        if (win == null) continue;
+        if (vif.post_ready[k]) begin
+          if (int'(vif.post_handle[k]) != next_handle[k])
+            fail($sformatf("cache %0d post %0d: handle %0d, expected %0d in ring order", k, n_posts,
+                           vif.post_handle[k], next_handle[k]));
+          if (live[k].size() >= NUM_HANDLES)
+            fail($sformatf("cache %0d took a post with %0d handles live", k, live[k].size()));
+          win.handle     = next_handle[k];
+          win.posted     = cycle;
+          next_handle[k] = (next_handle[k] + 1) % NUM_HANDLES;
+          live[k].push_back(win);
+          f_posted[win.frame*NUM_REFS+k]++;
+          for (int s = win.strip0; s <= win.strip1; s++)
+            for (int t = win.trow0; t <= win.trow1; t++) begin
+              tile_posted[tile_key(k, win.gen, s, t)] = 1'b1;
+              if (tile_block_row(win.gen, t) > s_max_row[k][win.slot]) s_max_row[k][win.slot] = tile_block_row(win.gen, t);
+              if (tile_block_row(win.gen, t) >= s_rows[win.slot]) begin
+                tile_early[tile_key(k, win.gen, s, t)] = 1'b1;
+                n_commit_wait++;
+              end
+            end
+          make_reads(win);
+          update_safe(k);
+          cov.post_event = post_saw_full[k] ? 1 : post_saw_exhaust[k] ? 2 :
+              (cycle > post_wait_start[k]) ? 3 : 0;
+          cov.fine   = win.fine;
+          cov.border = win.border;
+          cov.cg_post.sample();
+          n_posts++;
+          post_cur[k]         = null;
+          post_unexplained[k] = 0;
+          last_progress       = cycle;
+        end else begin
+          int used0;
+          int used1;
+          bit fit;
+          bit quiet;
+          fit = tiles_fit(k, win, used0, used1);
+          if (live[k].size() >= NUM_HANDLES) begin
+            if (!post_saw_full[k]) n_table_full++;
+            post_saw_full[k] = 1'b1;
+          end else if (!fit) begin
+            if (!post_saw_exhaust[k]) n_exhausted++;
+            post_saw_exhaust[k] = 1'b1;
+          end
+
+          // A post may wait only for a handle, a slot or the refill queue. A
+          // design may keep room for a whole window of refills, so the queue
+          // counts as free only with that much room.
+          quiet = !vif.rd_req_valid[k] &&
+              dma_q[k].size() + WIN_STRIPS * WIN_ROWS <= REFILL_DEPTH;
+          for (int s = 0; s < NUM_SLOTS; s++) if (s_max_row[k][s] >= s_rows[s]) quiet = 1'b0;
+          if (live[k].size() + gone[k].size() < NUM_HANDLES && fit && quiet) post_unexplained[k]++;
+          else post_unexplained[k] = 0;
+          if (post_stall_check && post_unexplained[k] == POST_STALL_LIMIT)
+            fail($sformatf({"cache %0d post (frame %0d at %0d,%0d %0dx%0d) held %0d cycles with ",
+                            "%0d handles live, %0d and %0d tiles per bank and at most 4 refills in flight"},
+                           k, win.frame, win.x0, win.y0, win.width, win.height, POST_STALL_LIMIT,
+                           live[k].size(), used0, used1));
+        end
+      end
+    endfunction
+
+    // =========================================================================
+    // Readers
+    // =========================================================================
+
+    function void readers_drive();
+      for (int p = 0; p < PORTS; p++)
+        for (int k = 0; k < NUM_REFS; k++) begin
+          if (req_cur[p][k] == null && pending[p][k].size() > 0 && rng.chance(req_pct)) begin
+            int choices[$];
+            foreach (pending[p][k][i]) if (pending[p][k][i].win.safe) choices.push_back(i);
+            if (choices.size() > 0) begin
+              int i;
+              i                   = choices[rng.range(0, choices.size() - 1)];
+              req_cur[p][k]       = pending[p][k][i];
+              req_cur[p][k].offered = cycle;
+              pending[p][k].delete(i);
+            end
+          end
+          vif.req_valid[p][k] = (req_cur[p][k] != null);
+          vif.req[p][k]       = '0;
+          if (req_cur[p][k] != null) begin
+            vif.req[p][k].handle = handle_t'(req_cur[p][k].win.handle);
+            vif.req[p][k].ctx    = CTX_W'(req_cur[p][k].win.ctx);
+            vif.req[p][k].x      = (DIM_W + 2)'(req_cur[p][k].x);
+            vif.req[p][k].y      = (DIM_W + 2)'(req_cur[p][k].y);
+          end
+        end
+    endfunction
+
+    // the slot-row state a read of this tile must see
+    function void slot_poison(ReadOp op, int trow, output bit must, output bit either);
+      int s;
+      s      = op.win.slot;
+      must   = 1'b0;
+      either = 1'b0;
+      if (s_failed[s] && tile_block_row(op.win.gen, trow) >= s_fail_row[s]) begin
+        if (s_fail_late[s] && op.accepted <= s_fail_cycle[s] + 2) either = 1'b1;
+        else must = 1'b1;
+      end
+    endfunction
+
+    function void check_rsp(ReadOp op, cache_rsp_t rsp);
+      Window win;
+      int    cy;
+      int    trow;
+      int    kind;
+      int    poison_kind;
+      bit    stall;
+      bit    bad;
+      string what;
+      win         = op.win;
+      use_setup(setup_of(win.gen));
+      cy          = clamp(op.y, 0, height - 1);
+      trow        = cy / TILE_LINES;
+      kind        = 0;
+      poison_kind = 0;
+      stall       = 1'b0;
+      bad         = 1'b0;
+      what        = "";
+
+      if (rsp.line_outside != (op.y < 0 || op.y >= height)) begin
+        bad  = 1'b1;
+        what = {what, $sformatf(" line_outside %0d", rsp.line_outside)};
+      end
+      for (int i = 0; i < SEG_PIXELS; i++) begin
+        int cx;
+        int strip;
+        bit out;
+        cx    = clamp(op.x + i, 0, width - 1);
+        strip = cx / STRIP_PIXELS;
+        out   = (op.x + i < 0) || (op.x + i >= width);
+        if (rsp.outside[i] != out) begin
+          bad  = 1'b1;
+          what = {what, $sformatf(" outside[%0d] %0d", i, rsp.outside[i])};
+        end
+        if (strip > win.strip1) begin
+          if (rsp.poison[i]) begin
+            bad  = 1'b1;
+            what = {what, $sformatf(" poison[%0d] set past the last strip", i)};
+          end
+        end else begin
+          bit     by_burst;
+          bit     by_slot;
+          bit     either;
+          bit     expect_poison;
+          longint key;
+          by_burst = burst_error(win.gen, strip, trow);
+          slot_poison(op, trow, by_slot, either);
+          expect_poison = by_burst || by_slot;
+          if (either && !by_burst) n_either++;
+          else if (rsp.poison[i] != expect_poison) begin
+            bad  = 1'b1;
+            what = {what, $sformatf(" poison[%0d] %0d expected %0d", i, rsp.poison[i], expect_poison)};
+          end
+          if (by_burst) poison_kind |= 1;
+          if (by_slot) poison_kind |= 2;
+          if (!expect_poison && !either) begin
+            logic [PIXEL_W-1:0] want;
+            want = pixel(win.gen, cx, cy);
+            n_checked_pixels++;
+            if (rsp.pixels[i] != want) begin
+              bad  = 1'b1;
+              what = {what, $sformatf(" pixel[%0d] (%0d,%0d) %h expected %h", i, cx, cy,
+                                      rsp.pixels[i], want)};
+            end
+          end
+
+          // outcome of the tile for coverage
+          key = tile_key(win.cache, win.gen, strip, trow);
+          if (tile_issue.exists(key)) begin
+            if (tile_issue[key] >= win.posted) kind = 2;
+            else if ((!tile_done.exists(key) || tile_done[key] >= win.posted) && kind < 1) kind = 1;
+            if (!tile_done.exists(key) || tile_done[key] >= op.accepted) stall = 1'b1;
+          end else begin
+            bad  = 1'b1;
+            what = {what, $sformatf(" tile (%0d,%0d) never refilled", strip, trow)};
+          end
+        end
+      end
+      if (bad)
+        fail($sformatf({"cache %0d %s read %0d: handle %0d frame %0d window %0d,%0d %0dx%0d ",
+                        "strips %0d-%0d rows %0d-%0d, read (%0d,%0d) accepted at %0d:%s"},
+                       win.cache, op.port == EST ? "est" : "warp", n_reads, win.handle,
+                       win.frame, win.x0, win.y0, win.width, win.height, win.strip0,
+                       win.strip1, win.trow0, win.trow1, op.x, op.y, op.accepted, what));
+
+      case (kind)
+        0: n_hit++;
+        1: n_pending_hit++;
+        default: n_miss++;
+      endcase
+      if (poison_kind & 1) n_poison_burst++;
+      if (poison_kind & 2) n_poison_slot++;
+      if (stall) n_stall_pending++;
+      cov.kind          = kind;
+      cov.port          = op.port;
+      cov.poison        = poison_kind;
+      cov.stall_pending = stall;
+      cov.outside       = (op.y < 0 || op.y >= height) ? 2 :
+          (op.x < 0 || op.x + SEG_PIXELS > width) ? 1 : 0;
+      cov.cg_read.sample();
+    endfunction
+
+    // oldest unanswered read of a port and the state of its tiles
+    function string port_head(int p, int k);
+      ReadOp op;
+      string text;
+      int    cy;
+      if (inflight[p][k].size() > 0) op = inflight[p][k][0];
+      else if (req_cur[p][k] != null) op = req_cur[p][k];
+      else return "idle";
+      use_setup(setup_of(op.win.gen));
+      cy   = clamp(op.y, 0, height - 1);
+      text = $sformatf("%s read (%0d,%0d) of handle %0d posted at %0d, %s at %0d, tiles",
+                       p == EST ? "est" : "warp", op.x, op.y, op.win.handle, op.win.posted,
+                       inflight[p][k].size() > 0 ? "accepted" : "offered",
+                       inflight[p][k].size() > 0 ? op.accepted : op.offered);
+      for (int s = clamp(op.x, 0, width - 1) / STRIP_PIXELS;
+           s <= clamp(op.x + SEG_PIXELS - 1, 0, width - 1) / STRIP_PIXELS && s <= op.win.strip1; s++) begin
+        longint key;
+        key  = tile_key(k, op.win.gen, s, cy / TILE_LINES);
+        text = {text, $sformatf(" (%0d,%0d) refill issued %0d done %0d", s, cy / TILE_LINES,
+                                tile_issue.exists(key) ? tile_issue[key] : -1,
+                                tile_done.exists(key) ? tile_done[key] : -1)};
+      end
+      return text;
+    endfunction
+
+    // Earliest cycle a read can be answered. A post is taken only
+    // while the walker is idle, so a walk ends within a few cycles of the
+    // later of its post and the issue of its own last refill. The read then
+    // waits only for its own tiles. -1 when a tile has no finished refill.
+    function longint ready_cycle(ReadOp op);
+      Window  win;
+      longint ready;
+      int     k;
+      int     cy;
+      win   = op.win;
+      k     = win.cache;
+      ready = op.accepted;
+      if (win.posted + WALK_SLACK > ready) ready = win.posted + WALK_SLACK;
+      for (int s = win.strip0; s <= win.strip1; s++)
+        for (int t = win.trow0; t <= win.trow1; t++) begin
+          longint key;
+          key = tile_key(k, win.gen, s, t);
+          if (tile_issue.exists(key) && tile_issue[key] >= win.posted &&
+              tile_issue[key] + WALK_SLACK > ready)
+            ready = tile_issue[key] + WALK_SLACK;
+        end
+      use_setup(setup_of(win.gen));
+      cy = clamp(op.y, 0, height - 1);
+      for (int s = clamp(op.x, 0, width - 1) / STRIP_PIXELS;
+           s <= clamp(op.x + SEG_PIXELS - 1, 0, width - 1) / STRIP_PIXELS && s <= win.strip1; s++) begin
+        longint key;
+        key = tile_key(k, win.gen, s, cy / TILE_LINES);
+        if (!tile_done.exists(key)) return -1;
+        if (tile_done[key] + 1 > ready) ready = tile_done[key] + 1;
+      end
+      return ready;
+    endfunction
+
+    // A read is answered promptly once it is ready and heads its port,
+    // whatever the other port is waiting for. Refill beats into the cache
+    // take the banks first and are not counted. Judged at the release of the
+    // window, when every refill of its walk has been issued.
+    function void check_prompt(ReadOp op);
+      longint ready;
+      longint start;
+      longint beats;
+      longint wait_cycles;
+      int     k;
+      k     = op.win.cache;
+      ready = ready_cycle(op);
+      start = (ready > op.port_free) ? ready : op.port_free;
+      if (ready < 0 || cycle - start >= BEAT_HISTORY) return;
+      beats       = op.beats_end - beat_history[k][start%BEAT_HISTORY];
+      wait_cycles = op.responded - start - beats;
+      if (wait_cycles < 0) wait_cycles = 0;
+      n_timed++;
+      if (wait_cycles > max_ready_wait) max_ready_wait = int'(wait_cycles);
+      if (wait_cycles > READY_LIMIT) begin
+        longint last_miss;
+        longint ev[5];
+        last_miss = -1;
+        for (int s = op.win.strip0; s <= op.win.strip1; s++)
+          for (int t = op.win.trow0; t <= op.win.trow1; t++) begin
+            longint key;
+            key = tile_key(k, op.win.gen, s, t);
+            if (tile_issue.exists(key) && tile_issue[key] >= op.win.posted && tile_issue[key] > last_miss)
+              last_miss = tile_issue[key];
+          end
+        for (int e = 0; e < 5; e++)
+          ev[e] = event_history[k][op.responded%BEAT_HISTORY][e] - event_history[k][start%BEAT_HISTORY][e];
+        fail($sformatf({"cache %0d %s read (%0d,%0d) of handle %0d answered at %0d, %0d cycles after ",
+                        "it was ready at the head of its port at %0d (%0d refill beats not counted). ",
+                        "Window posted %0d, read taken %0d, port free %0d, last refill of the window's ",
+                        "walk issued %0d. During the wait: post held %0d cycles, %0d releases, %0d ",
+                        "refill requests, %0d est and %0d warp responses. Other port at the answer: %s"},
+                       k, op.port == EST ? "est" : "warp", op.x, op.y, op.win.handle, op.responded,
+                       wait_cycles, start, beats, op.win.posted, op.accepted, op.port_free, last_miss,
+                       ev[0], ev[1], ev[2], ev[3], ev[4], op.note));
+      end
+    endfunction
+
+    function void readers_sample();
+      for (int p = 0; p < PORTS; p++)
+        for (int k = 0; k < NUM_REFS; k++) begin
+          // responses of the requests taken before this cycle
+          if (vif.rsp_valid[p][k]) begin
+            if (inflight[p][k].size() == 0)
+              fail($sformatf("cache %0d %s port: response with no request", k, p == EST ? "est" : "warp"));
+            else begin
+              ReadOp op;
+              op = inflight[p][k].pop_front();
+              check_rsp(op, vif.rsp[p][k]);
+              op.responded = cycle;
+              op.port_free = last_rsp[p][k];
+              op.beats_end = beats_total[k];
+              last_rsp[p][k] = cycle;
+              op.win.answered.push_back(op);
+              if (cycle - op.accepted > READY_LIMIT) op.note = port_head(1 - p, k);
+              op.win.reads_done++;
+              n_reads++;
+              last_progress = cycle;
+            end
+          end
+          if (req_cur[p][k] != null) begin
+            if (vif.req_ready[p][k]) begin
+              req_cur[p][k].accepted = cycle;
+              inflight[p][k].push_back(req_cur[p][k]);
+              req_cur[p][k] = null;
+              last_progress = cycle;
+            end
+          end
+        end
+
+      // one port answering while the other waits on a refill
+      for (int k = 0; k < NUM_REFS; k++)
+        for (int p = 0; p < PORTS; p++)
+          if (vif.rsp_valid[p][k] && req_cur[1-p][k] != null && cycle - req_cur[1-p][k].offered > 20)
+            n_port_alone++;
+    endfunction
+
+    // =========================================================================
+    // Releaser
+    // =========================================================================
+
+    function void releaser_drive();
+      for (int k = 0; k < NUM_REFS; k++) begin
+        while (gone[k].size() > 0 && cycle - gone[k][0].released > 40) void'(gone[k].pop_front());
+        if (rel_cur[k] == null && live[k].size() > 0 &&
+            live[k][0].reads_done == live[k][0].reads_total) begin
+          bit go;
+          bit nothing_to_post;
+          nothing_to_post = 1'b1;
+          for (int f = FIRST_FRAME; f < frame_total; f++)
+            if (f_started[f] && f_posts_left[f*NUM_REFS+k] > 0) nothing_to_post = 1'b0;
+          if (post_cur[k] != null) nothing_to_post = 1'b0;
+          if (!nothing_to_post) idle_since[k] = cycle;
+          if (release_late)
+            go = live[k].size() >= NUM_HANDLES - rng.range(0, 3) ||
+                (post_cur[k] != null && cycle - post_wait_start[k] > 150) ||
+                (nothing_to_post && cycle - idle_since[k] > 50) || rng.chance(1);
+          else go = rng.chance(release_pct);
+          if (go) rel_cur[k] = live[k][0];
+        end
+        vif.release_valid[k]  = (rel_cur[k] != null);
+        vif.release_handle[k] = (rel_cur[k] != null) ? handle_t'(rel_cur[k].handle) : '0;
+      end
+    endfunction
+
+    function void releaser_sample();
+      for (int k = 0; k < NUM_REFS; k++) begin
+        if (rel_cur[k] != null && vif.release_ready[k]) begin
+          Window win;
+          win = live[k].pop_front();
+          if (win != rel_cur[k]) fail($sformatf("cache %0d release out of order", k));
+          foreach (win.answered[i]) check_prompt(win.answered[i]);
+          win.answered.delete();
+          win.released = cycle;
+          gone[k].push_back(win);
+          f_live[win.frame]--;
+          rel_cur[k] = null;
+          n_releases++;
+          update_safe(k);
+          last_progress = cycle;
+        end
+      end
+    endfunction
+
+    // =========================================================================
+    // DMA stand-in
+    // =========================================================================
+
+    function void dma_drive();
+      int choices[$];
+
+      for (int k = 0; k < NUM_REFS; k++)
+        vif.rd_req_ready[k] = dma_outstanding < MAX_RD_OUTSTANDING && rng.chance(rd_ready_pct);
+
+      // one beat of one requester a cycle, bursts in order per requester
+      beat_cache = -1;
+      for (int k = 0; k < NUM_REFS; k++)
+        if (dma_q[k].size() > 0 && dma_q[k][0].due <= cycle) choices.push_back(k);
+      if (choices.size() > 0 && rng.chance(beat_pct)) beat_cache = choices[rng.range(0, choices.size() - 1)];
+
+      vif.rd_valid = '0;
+      vif.rd_data  = '0;
+      vif.rd_last  = 1'b0;
+      vif.rd_err   = 1'b0;
+      if (beat_cache >= 0) begin
+        Burst b;
+        int   line;
+        b                        = dma_q[beat_cache][0];
+        line                     = b.trow * TILE_LINES + b.beat;
+        vif.rd_valid[beat_cache] = 1'b1;
+        for (int i = 0; i < STRIP_PIXELS; i++)
+          vif.rd_data[i*PIXEL_W+:PIXEL_W] = stored(b.gen, b.strip * STRIP_PIXELS + i, line);
+        vif.rd_last = (b.beat == TILE_LINES - 1);
+        vif.rd_err  = b.err && b.err_beats[b.beat];
+      end
+    endfunction
+
+    function void dma_sample();
+      // beat driven this cycle
+      if (beat_cache >= 0) begin
+        Burst b;
+        b = dma_q[beat_cache][0];
+        b.beat++;
+        beats_total[beat_cache]++;
+        last_progress = cycle;
+        if (b.beat == TILE_LINES) begin
+          void'(dma_q[beat_cache].pop_front());
+          dma_outstanding--;
+          tile_done[tile_key(b.cache, b.gen, b.strip, b.trow)] = cycle;
+        end
+      end
+
+      for (int k = 0; k < NUM_REFS; k++) begin
+        dma_rd_req_t req;
+        req = vif.rd_req[k];
+        if (rd_req_wait[k] && (!vif.rd_req_valid[k] || req != rd_req_last[k]))
+          fail($sformatf("cache %0d refill request changed or dropped before it was taken", k));
+        rd_req_wait[k] = vif.rd_req_valid[k] && !vif.rd_req_ready[k];
+        rd_req_last[k] = req;
+        if (vif.rd_req_valid[k] && vif.rd_req_ready[k]) refill_taken(k, req);
+      end
+    endfunction
+
+    function void refill_taken(int k, dma_rd_req_t req);
+      Burst   b;
+      int     s;
+      longint offset;
+      longint index;
+      int     line;
+      longint key;
+      int     want_frame;
+      logic [63:0] mask;
+
+      s = int'(req.slot);
+      b = new();
+      b.cache = k;
+      b.addr  = longint'(req.addr);
+      b.slot  = s;
+      if (s >= NUM_SLOTS || s_gen[s] < 0) begin
+        fail($sformatf("cache %0d refill names slot %0d, which holds no frame", k, s));
+        return;
+      end
+      b.gen  = s_gen[s];
+      use_setup(setup_of(b.gen));
+      offset = b.addr - slot_base[s];
+      index  = offset / BEAT_BYTES;
+      line   = int'(index % height_pad);
+      b.strip = int'(index / height_pad);
+      b.trow  = line / TILE_LINES;
+      if (offset < 0 || offset % BEAT_BYTES != 0 || b.strip >= strips || line % TILE_LINES != 0)
+        fail($sformatf("cache %0d refill address %h is not a tile of slot %0d (base %h)", k,
+                       req.addr, s, slot_base[s]));
+      if (int'(req.beats) != TILE_LINES)
+        fail($sformatf("cache %0d refill of %0d beats", k, req.beats));
+      if (tile_block_row(b.gen, b.trow) >= s_rows[s])
+        fail($sformatf("cache %0d refill of slot %0d strip %0d tile row %0d (block row %0d) issued with %0d rows committed",
+                       k, s, b.strip, b.trow, tile_block_row(b.gen, b.trow), s_rows[s]));
+      key = tile_key(k, b.gen, b.strip, b.trow);
+      if (!tile_posted.exists(key))
+        fail($sformatf("cache %0d refill of slot %0d strip %0d tile row %0d, which no window of frame %0d named",
+                       k, s, b.strip, b.trow, b.gen));
+      want_frame = b.gen + 1 + k;
+      if (int'(req.frame) != want_frame % (1 << FRAME_W) || int'(req.ctx) != want_frame % NUM_CTX)
+        fail($sformatf("cache %0d refill of slot %0d carries frame %0d ctx %0d, expected frame %0d ctx %0d",
+                       k, s, req.frame, req.ctx, want_frame, want_frame % NUM_CTX));
+
+      b.err       = burst_error(b.gen, b.strip, b.trow);
+      mask        = rng.next();
+      b.err_beats = mask[7:0];
+      if (b.err_beats == 0) b.err_beats = 8'h80;
+      b.beat = 0;
+      b.due  = cycle + latency + rng.range(0, jitter);
+      if (dma_q[k].size() > 0 && dma_q[k][$].due > b.due) b.due = dma_q[k][$].due;
+      dma_q[k].push_back(b);
+      dma_outstanding++;
+      n_refills++;
+      last_progress = cycle;
+
+      cov.refetch     = tile_refills.exists(key);
+      cov.refill_err  = b.err;
+      cov.commit_wait = tile_early.exists(key);
+      cov.cg_refill.sample();
+      tile_issue[key]   = cycle;
+      tile_refills[key] = tile_refills.exists(key) ? tile_refills[key] + 1 : 1;
+      if (tile_done.exists(key)) tile_done.delete(key);
+    endfunction
+
+    // =========================================================================
+    // Cycle
+    // =========================================================================
+
+    function void drive();
+      frames_step();
+      vif.rst_n            = 1'b1;
+      vif.slot_alloc_valid = (alloc_slot >= 0);
+      vif.slot_alloc       = SLOT_W'((alloc_slot >= 0) ? alloc_slot : 0);
+      for (int c = 0; c < NUM_CTX; c++) vif.ctx_table[c] = ctx_table[c];
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        vif.slot_commit[s].pix_rows   = BY_W'(s_rows[s]);
+        vif.slot_commit[s].dec_rows   = BY_W'(s_rows[s]);
+        vif.slot_commit[s].field_rows = BY_W'(s_rows[s]);
+        vif.slot_commit[s].failed     = s_failed[s];
+        vif.slot_commit[s].fail_row   = BY_W'(s_failed[s] ? s_fail_row[s] : s_noise[s]);
+      end
+      posters_drive();
+      readers_drive();
+      releaser_drive();
+      dma_drive();
+    endfunction
+
+    function void drive_reset();
+      vif.rst_n            = 1'b0;
+      vif.slot_alloc_valid = 1'b0;
+      vif.slot_alloc       = '0;
+      for (int c = 0; c < NUM_CTX; c++) vif.ctx_table[c] = ctx_table[c];
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        vif.slot_commit[s]          = '0;
+        vif.slot_commit[s].pix_rows = BY_W'(s_rows[s]);
+      end
+      vif.post_valid     = '0;
+      vif.post           = '0;
+      vif.req_valid      = '0;
+      vif.req            = '0;
+      vif.release_valid  = '0;
+      vif.release_handle = '0;
+      vif.rd_req_ready   = '0;
+      vif.rd_valid       = '0;
+      vif.rd_data        = '0;
+      vif.rd_last        = 1'b0;
+      vif.rd_err         = 1'b0;
+    endfunction
+
+    function bit all_done();
+      for (int f = FIRST_FRAME; f < frame_total; f++) if (!f_done[f]) return 1'b0;
+      for (int k = 0; k < NUM_REFS; k++) begin
+        if (live[k].size() > 0 || post_cur[k] != null || dma_q[k].size() > 0) return 1'b0;
+        for (int p = 0; p < PORTS; p++)
+          if (pending[p][k].size() > 0 || inflight[p][k].size() > 0 || req_cur[p][k] != null) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void dump_state();
+      for (int k = 0; k < NUM_REFS; k++) begin
+        $display("  cache %0d: %0d live (oldest handle %0d, %0d/%0d reads), post %s, ready %0b, %0d refills queued",
+                 k, live[k].size(), live[k].size() > 0 ? live[k][0].handle : -1,
+                 live[k].size() > 0 ? live[k][0].reads_done : 0,
+                 live[k].size() > 0 ? live[k][0].reads_total : 0,
+                 post_cur[k] != null ? "waiting" : "none", vif.post_ready[k], dma_q[k].size());
+        for (int p = 0; p < PORTS; p++)
+          $display("    %s port: %0d pending, %0d in flight, request %s (ready %0b)",
+                   p == EST ? "est" : "warp", pending[p][k].size(), inflight[p][k].size(),
+                   req_cur[p][k] != null ? $sformatf("handle %0d (%0d,%0d)", req_cur[p][k].win.handle,
+                                                     req_cur[p][k].x, req_cur[p][k].y) : "none",
+                   vif.req_ready[p][k]);
+      end
+      for (int s = 0; s < NUM_SLOTS; s++)
+        $display("  slot %0d: frame %0d, %0d of %0d rows committed, failed %0b row %0d", s, s_gen[s],
+                 s_rows[s], rows_of(s_gen[s] < 0 ? 0 : s_gen[s]), s_failed[s], s_fail_row[s]);
+    endfunction
+
+    function void debug_tiles();
+      int used0;
+      int used1;
+      int live0;
+      int live1;
+      int unpinned;
+      for (int k = 0; k < NUM_REFS; k++) begin
+        void'(tiles_fit(k, post_cur[k], used0, used1));
+        void'(tiles_fit(k, null, live0, live1));
+        unpinned = 0;
+        foreach (dma_q[k][i]) begin
+          bit pinned;
+          pinned = 1'b0;
+          foreach (live[k][j])
+            if (live[k][j].gen == dma_q[k][i].gen && dma_q[k][i].strip >= live[k][j].strip0 &&
+                dma_q[k][i].strip <= live[k][j].strip1 && dma_q[k][i].trow >= live[k][j].trow0 &&
+                dma_q[k][i].trow <= live[k][j].trow1)
+              pinned = 1'b1;
+          if (!pinned) unpinned++;
+        end
+        $display("DEBUG cycle %0d cache %0d: %0d live (oldest handle %0d, youngest %0d), %0d released lately, post %s, tiles per bank %0d and %0d, with the post %0d and %0d, %0d refills at the DMA (%0d of tiles no live window names), request %0b",
+                 cycle, k, live[k].size(), live[k].size() > 0 ? live[k][0].handle : -1,
+                 live[k].size() > 0 ? live[k][$].handle : -1, gone[k].size(),
+                 post_cur[k] != null ? "waiting" : "none", live0, live1, used0, used1,
+                 dma_q[k].size(), unpinned, vif.rd_req_valid[k]);
+      end
+    endfunction
+
+    function void sample();
+      for (int k = 0; k < NUM_REFS; k++) begin
+        beat_history[k][cycle%BEAT_HISTORY]     = beats_total[k];
+        event_history[k][cycle%BEAT_HISTORY][0] = n_post_held[k];
+        event_history[k][cycle%BEAT_HISTORY][1] = n_release_taken[k];
+        event_history[k][cycle%BEAT_HISTORY][2] = n_refill_taken[k];
+        event_history[k][cycle%BEAT_HISTORY][3] = n_answers[EST][k];
+        event_history[k][cycle%BEAT_HISTORY][4] = n_answers[WARP][k];
+        if (post_cur[k] != null && !vif.post_ready[k]) n_post_held[k]++;
+        if (vif.release_valid[k] && vif.release_ready[k]) n_release_taken[k]++;
+        if (vif.rd_req_valid[k] && vif.rd_req_ready[k]) n_refill_taken[k]++;
+        for (int p = 0; p < PORTS; p++) if (vif.rsp_valid[p][k]) n_answers[p][k]++;
+      end
+      if (debug_from >= 0 && cycle >= debug_from && cycle <= debug_to && cycle % 20 == 0) debug_tiles();
+      releaser_sample();
+      posters_sample();
+      readers_sample();
+      dma_sample();
+
+      if (cycle - last_progress > WATCHDOG) begin
+        fail($sformatf("hang: nothing progressed for %0d cycles", WATCHDOG));
+        dump_state();
+        finished = 1'b1;
+      end
+      if (all_done()) begin
+        drain++;
+        if (drain > 300) begin
+          for (int k = 0; k < NUM_REFS; k++)
+            if (vif.rd_req_valid[k]) fail($sformatf("cache %0d requests a refill after the last window", k));
+          finished = 1'b1;
+        end
+      end
+      cycle++;
+    endfunction
+
+    function void report();
+      $display("RESULT cache mode %s seed %0d B %0d %0dx%0d: %0d posts, %0d reads, %0d pixels checked, %0d releases, %0d refills, %0d allocations, %0d cycles",
+               mode, seed, block, width, height, n_posts, n_reads, n_checked_pixels, n_releases,
+               n_refills, n_allocs, cycle);
+      $display("RESULT cache reads: %0d hit, %0d pending hit, %0d miss, %0d stalled on pending, %0d poisoned by burst, %0d by slot row, %0d either (late failure)",
+               n_hit, n_pending_hit, n_miss, n_stall_pending, n_poison_burst, n_poison_slot, n_either);
+      $display("RESULT cache posts: %0d waits on a full table, %0d on exhausted slots, %0d tiles posted before their row was committed, %0d responses while the other port waited",
+               n_table_full, n_exhausted, n_commit_wait, n_port_alone);
+      $display("RESULT cache reads timed from ready: %0d, longest wait at the port head %0d cycles",
+               n_timed, max_ready_wait);
+      $display("RESULT cache coverage: read %0.1f%%, post %0.1f%%, refill %0.1f%%",
+               cov.cg_read.get_inst_coverage(), cov.cg_post.get_inst_coverage(),
+               cov.cg_refill.get_inst_coverage());
+      if (n_posts == 0 || n_reads == 0) fail("no window was read");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("ERROR %0d errors, TEST FAILED", errors);
+    endfunction
+  endclass
 
   // ===========================================================================
-  // Read generation, windows as the warp and estimators read them
+  // Run
   // ===========================================================================
 
-  function automatic void add_read(int port, int frame_reading, int ref_index, int x, int y);
-    read_t read;
-    int    frame;
-    int    tile;
-    frame = frame_reading - 1 - ref_index;
-    read.frame = frame;
-    read.ctx = frame_reading % NUM_CTX;
-    read.ref_index = ref_index;
-    read.x = x;
-    read.y = y;
-    read.issued = 0;
-    tile = clamp(y, 0, frame_height(frame) - 1) / TILE_LINES;
-    read.waited = (frame >= writer_frame) &&
-        !(frame == writer_frame && writer_row >= int'(rows_needed(frame, tile)));
-    if (read.waited) reads_waited++;
-    if (x < 0 || x + SEG_PIXELS > frame_width(frame)) reads_off_x++;
-    if (y < 0 || y >= frame_height(frame)) reads_off_y++;
-    to_issue[port].push_back(read);
-  endfunction
-
-  function automatic void make_window(int port, int frame_reading, int ref_index);
-    int frame;
-    int width;
-    int height;
-    int x0;
-    int y0;
-    int lines;
-    int columns;
-    frame   = frame_reading - 1 - ref_index;
-    width   = frame_width(frame);
-    height  = frame_height(frame);
-    lines   = $urandom_range(1, 20);
-    columns = $urandom_range(1, 2);
-    case ($urandom_range(
-        0, 11
-    ))
-      0, 1: x0 = $urandom_range(0, 40) - 48;
-      2, 3: x0 = width - 24 + $urandom_range(0, 40);
-      4: x0 = $urandom_range(0, width + 600) - 300;
-      default: x0 = $urandom_range(0, width + 8) - 16;
-    endcase
-    case ($urandom_range(
-        0, 11
-    ))
-      0, 1: y0 = $urandom_range(0, 20) - 24;
-      2, 3: y0 = height - 12 + $urandom_range(0, 20);
-      4: y0 = $urandom_range(0, height + 400) - 200;
-      default: y0 = $urandom_range(0, height + 4) - 8;
-    endcase
-    if ($urandom_range(0, 1)) begin
-      post_t post;
-      post.ctx    = frame_reading % NUM_CTX;
-      post.x0     = x0;
-      post.y0     = y0;
-      post.width  = columns * 16 + 1;
-      post.height = lines;
-      posts[port].push_back(post);
-    end
-    if ($urandom_range(0, 4) == 0) begin
-      post_t post;
-      post.ctx    = frame_reading % NUM_CTX;
-      post.x0     = $urandom_range(0, width + 80) - 48;
-      post.y0     = $urandom_range(0, height + 60) - 40;
-      post.width  = $urandom_range(1, 48);
-      post.height = $urandom_range(1, 48);
-      posts[port].push_back(post);
-    end
-    for (int line = 0; line < lines; line++)
-    for (int column = 0; column < columns; column++)
-    add_read(port, frame_reading, ref_index, x0 + column * 16, y0 + line);
-  endfunction
-
-  // ===========================================================================
-  // Sequence
-  // ===========================================================================
-
-  function automatic void allocate(int frame, int setup);
-    frames[frame].setup = setup;
-    frames[frame].slot = frame % NUM_SLOTS;
-    frames[frame].first    = (frame > 0 && frames[frame-1].setup == setup) ?
-        frames[frame-1].first : frame;
-    frames[frame].fail_row = ($urandom_range(0, 99) < 30) ? $urandom_range(0, blocks_y(frame) - 1) :
-        -1;
-    frames[frame].fail_row_noise = $urandom_range(0, (1 << BY_W) - 1);
-    frames[frame].late_row = -1;
-    frames[frame].late_cycle = 0;
-    if (mode == "late_fail") frames[frame].fail_row = -1;
-
-    // a few tiles whose refill burst fails
-    for (int i = 0; i < 4; i++)
-    tile_error[frame][$urandom_range(0, (frame_width(frame)-1)/16)*1024+
-                      $urandom_range(0, (frame_height(frame)-1)/TILE_LINES)] = 1'b1;
-
-    frame_of_ctx[frame%NUM_CTX] = frame;
-    alloc_pending = frame;
-    frames[frame].alloc_cycle = cycle;
-    allocated = frame + 1;
-  endfunction
-
-  function automatic bit ports_busy();
-    for (int p = 0; p < NUM_PORTS; p++)
-    if (to_issue[p].size() > 0 || to_check[p].size() > 0) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n && ports_busy() && cycle - last_progress > STALL_LIMIT) begin
-      for (int p = 0; p < NUM_PORTS; p++)
-      if (to_check[p].size() > 0)
-        $display(
-            "%s waits on frame %0d ctx %0d ref %0d (%0d, %0d) since cycle %0d",
-            port_name(
-                p
-            ),
-            to_check[p][0].frame,
-            to_check[p][0].ctx,
-            to_check[p][0].ref_index,
-            to_check[p][0].x,
-            to_check[p][0].y,
-            to_check[p][0].issued
-        );
-      $display("writer at frame %0d row %0d", writer_frame, writer_row);
-      $fatal(1, "watchdog: no cache response for %0d cycles, mode %s seed %0d", STALL_LIMIT, mode,
-             seed);
-    end
-  end
+  Env env;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("mode=%s", mode)) mode = "random";
-    process::self().srandom(seed);
-    reads_per_port = 48;
-    case (mode)
-      "random", "edges", "late_fail": ;
-      "stall": begin
-        request_gap_percent = 60;
-        writer_gap_max      = 400;
-      end
-      "large":                        slot_step = 64'h10_0000;
-      default:                        $fatal(1, "unknown mode %s", mode);
-    endcase
-
-    make_setups();
-    for (int c = 0; c < NUM_CTX; c++) frame_of_ctx[c] = -1;
-
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
-    last_progress = cycle;
-
-    for (int n = 0; n < FRAMES; n++) begin
-      int setup;
-      setup = (n < FRAMES / 2) ? 0 : 1;
-
-      // a new setup waits until the old frames are written, as a base change does
-      if (n > 0 && setup != frames[n-1].setup) begin
-        frames[n].setup = setup;
-        while (writer_frame < n) @(posedge clk);
-      end
-      allocate(n, setup);
+    env = new(bus);
+    env.configure();
+    env.drive_reset();
+    repeat (10) @(posedge clk);
+    #1;
+    forever begin
+      env.drive();
+      #7;
+      env.sample();
+      if (env.finished) break;
       @(posedge clk);
-      @(posedge clk);
-
-      for (int k = 0; k < num_refs(n); k++) begin
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          if (port % NUM_REFS != k) continue;
-          for (int window = 0; window < int'(reads_per_port) / 4; window++) begin
-            // the estimators run ahead of the warp, so some windows still belong to frame n-1
-            if (n > frames[n].first && k < num_refs(n - 1) && $urandom_range(0, 4) == 0)
-              make_window(port, n - 1, k);
-            else make_window(port, n, k);
-          end
-        end
-      end
-      last_progress = cycle;
-      // a write of frame n-1 fails after some of its rows were committed and read
-      if (mode == "late_fail" && num_refs(n) > 0) begin
-        repeat ($urandom_range(100, 600)) @(posedge clk);
-        if (writer_frame >= n - 1) begin
-          int committed;
-          committed = (writer_frame > n - 1) ? int'(blocks_y(n - 1)) : writer_row;
-          if (committed > 0) begin
-            late_pending_row   = $urandom_range(0, committed - 1);
-            late_pending_frame = n - 1;
-            late_failures++;
-          end
-        end
-      end
-      while (ports_busy()) @(posedge clk);
+      #1;
     end
-    repeat (50) @(posedge clk);
-
-    $display("reads %0d (waiting on commit %0d, off x %0d, off y %0d), posts %0d, refills %0d",
-             reads_checked, reads_waited, reads_off_x, reads_off_y, posts_taken, refill_count);
-    $display("poisoned pixels: %0d by failed burst, %0d by failed slot, failing beats sent %0d",
-             poison_burst, poison_slot, refill_err_beats);
-    if (mode == "late_fail") $display("late slot failures %0d", late_failures);
-    $display("RESULT cache_read_latency_min %0d", latency_min);
-    $display("RESULT cache_read_latency_max %0d", latency_max);
-    for (int p = 0; p < NUM_PORTS; p++)
-    if (to_check[p].size() != 0)
-      fail($sformatf("%s: %0d reads open", port_name(p), to_check[p].size()));
-    if (reads_checked == 0) fail("no read was checked");
-
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED %0d errors", errors);
-      $fatal(1);
-    end
+    env.report();
     $finish;
   end
 
