@@ -494,10 +494,21 @@ module vtnr_fine_load
     busy_r && !setup_r |-> (10'(centre_x) <= range_signed) && (10'(centre_x) >= -range_signed) &&
                            (10'(centre_y) <= range_signed) && (10'(centre_y) >= -range_signed));
 
-  // every response belongs to the block being loaded
+  // every response belongs to the block being loaded, counted past the
+  // 4-bit row so that a seventeenth response of a 16x16 block is caught
+  logic [COUNT_W-1:0] rsp_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || accept) begin
+      rsp_count_r <= '0;
+    end else if (i_lb_rsp_valid) begin
+      rsp_count_r <= rsp_count_r + 1'b1;
+    end
+  end
+
   a_lb_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lb_rsp_valid |-> busy_r && (COUNT_W'(rsp_row_r) < lb_sent_r));
+    i_lb_rsp_valid |-> busy_r && (rsp_count_r < lb_sent_r));
   a_window_posted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cache_req_valid |-> desc_r.posted[0] && (o_cache_req.handle == desc_r.handle[0]));
