@@ -24,7 +24,7 @@ MAX_WAIVED = 2
 # A kill needs one of these in the run log. Any other end without TEST PASSED
 # is a crash.
 KILL_PATTERNS = [
-    ("test",      re.compile(r"^TEST FAILED.*$", re.M)),
+    ("test",      re.compile(r"TEST FAILED.*$", re.M)),
     ("assertion", re.compile(r"Assertion failed in (\S+)")),
     ("watchdog",  re.compile(r"%Fatal:.*watchdog.*$", re.M | re.I)),
     ("fatal",     re.compile(r"%Fatal:.*$", re.M)),
