@@ -12,7 +12,8 @@ plan, its severity, the change now in the specification or the design, and
 the tests or runs that cover it. The tests are named as in ``dv/tests/*.list``
 and run in ``make test``. A row whose cover depends on a unit that is not yet
 built says so. The third table gives the cases found in a release reading of
-the zero-vector build and those worked through the motion chain.
+the zero-vector build and those worked through the motion chain, and the
+fourth the review of the tile cache that allocates at post.
 
 The table below lists the findings of the first review.
 
@@ -157,4 +158,43 @@ RTL was written.
    block row above, which the line buffer may           16 groups placed by line sequence, ``top_thin_tall``,
    already have released.                               so the row above stays until the   ``top_odd_sizes``
                                                         coarse estimator releases it.
+== =========================================== ======== ================================== ==================================
+
+The table below lists the findings of the review of the tile cache that
+allocates at post. The cache was rebuilt after the first motion build missed
+throughput and latency, with posts dropped, the warp fetching its own tiles
+and sets split by port. The revised plan was reviewed by a reviewer who had
+only the requirements and the plan, and row 28 is replaced by row 32.
+
+== =========================================== ======== ================================== ==================================
+#  Failing case                                Severity Change                             Cover
+== =========================================== ======== ================================== ==================================
+30 Tags name the frame slot and are compared   critical Every cache empties the tiles of   ``top_history_drop``,
+   only at post, so a valid unpinned tile of            slot s when s is allocated for     ``cache_reuse_b8_s13``,
+   slot s outlived its frame: at 64x64, 16x16,          writing, and the bands key their   ``cache_reuse_b16_s14``,
+   history 5, then 2 for three frames, then 5           lines and rows to their frame.     assertion in the cache that no
+   again, caches 1 to 3 hit tiles six frames                                               allocated slot is pinned or
+   old without an error.                                                                   pending
+31 Excluding a reference when the DMA reported major    Poison travels with the tile, and  ``top_read_error_timing_b8``,
+   the error made blocks one or two ahead of            exclusion starts at the first      ``top_timing_independence``,
+   the failed tile keep or drop it by DRAM              block in order that reads it. The  ``cache_errors_b8_s11``,
+   timing, which the model cannot follow.               report sets status only.           ``cache_errors_b16_s12``
+32 With v1 missing, 4 x the coarse vector was  major    v1 is lost only when the block's   ``top_read_error_timing_b8``,
+   a quarter of the motion in v1's units, so            own band lines or fine window      ``composer_*_lost`` tests,
+   one tile error dropped all four references.          failed. The substitute is the      ``model_scenarios``
+                                                        row's last good v1, then 16 x the
+                                                        coarse vector, then zero
+                                                        (specification 8.2).
+33 A flush at frame t+1's start of frame could major    The slot's own frame holds it      ``top_flush_size_aw_hold``,
+   free frame t's slot while its last block             until its last write is answered,  ``top_slow_write``
+   row was still being written.                         as already specified.
+34 After a failed slot left the list,          major    Composition counts references by   ``top_write_error_motion``
+   composition by list position chained                 frame distance, and a failed frame
+   vectors to the wrong frames.                         keeps its position in the list.
+35 The fine search took the row and column of  minor    The row and column come from the   ``fine_*`` tests, ``make lint``
+   its pick with a divide and a modulo on a             candidate grid directly.
+   signal.
+36 The mutant drawer and runner and the model  minor    The three scripts are rewritten in ``make mutants``, ``make test``
+   check held 1,886 lines of Python.                    1,249 lines with the same output
+                                                        on the same inputs.
 == =========================================== ======== ================================== ==================================

@@ -37,11 +37,17 @@ History write-out  vtnr_writeout             Strip write-out, line release
 Field join         vtnr_field_join           Field items waiting for their
                                              block records
 Field writer       vtnr_field_writer         Field entry write-back
-Tile cache         vtnr_cache                Four per-reference tile caches
+Tile cache         vtnr_cache,               Four per-reference tile caches,
+                   vtnr_ref_cache,           post intake, slot bookkeeping
+                   vtnr_cache_post,          and window table, refill queue,
+                   vtnr_cache_slots,         read ports
+                   vtnr_cache_fill,
+                   vtnr_cache_port
 Coarse estimator   vtnr_coarse,              Current decimated ring, decimated
                    vtnr_coarse_cur,          band of frame t-1, search pipe
                    vtnr_coarse_band,
-                   vtnr_coarse_search
+                   vtnr_coarse_search,
+                   vtnr_coarse_result
 Fine estimator     vtnr_fine,                Current block and window buffers,
                    vtnr_fine_load,           candidate masks, one
                    vtnr_fine_search,         absolute-difference array
@@ -198,27 +204,102 @@ block of the frame has.
 6 Tile Cache
 ============
 
-Each reference index has its own cache of 16x8-pixel tiles: one strip of 16
-pixels by 8 lines, refilled by one 8-beat burst. A read request gives a
-context and a signed pixel position (x, y). The response gives the 17 pixels
-from (x, y) to (x + 16, y), with x and y each clamped into the frame of that
-reference, and an ``outside`` flag per pixel and ``line_outside`` for the
-unclamped position. ``poison`` is set per pixel when the tile that the pixel
-was read from came from a failed burst, or lies at or below ``fail_row`` of a
-failed slot.
-Responses of one port return in request order. A refill waits until the
-slot's pixel commit counter covers the tile. A post names a window that will
-be read soon; the cache may refill its tiles early or drop the post.
+6.1 Operation
+-------------
 
-Each cache has two single-port banks by strip parity, each of 64 sets of one
-tile. A set is chosen by the port (estimator or warp), the tile row modulo 4
-and the strip pair modulo 8, so each port refills only its own half, which
-covers 256 pixels by 32 lines, and the estimator, which runs many blocks
-ahead, never evicts a tile that the warp still needs. A read or a post looks
-in both halves and takes a tile from the other port's half when only that
-half holds it, valid or pending, so a tile fetched for the estimator is not
-fetched again for the warp. Up to 16 refills per reference are in flight,
-which matches the DMA's cap per requester.
+Each reference index has its own cache (``vtnr_ref_cache``) of 128 tile
+slots. A tile is one strip of 16 pixels by 8 lines of one reference frame,
+refilled by one 8-beat burst. The slots sit in two single-port banks by strip
+parity, 64 slots each, so a 17-pixel window line is read from both banks in
+one cycle. Each slot has a tag (frame slot, strip, tile row), a state (empty,
+pending or valid), a poison bit and a pin count.
+
+A poster names a rectangle of one reference for one block (``cache_post_t``,
+in pixels, each coordinate clamped into the reference frame by the cache).
+The post is taken with ``o_post_ready`` and answered in the same cycle with
+``o_post_handle``, an entry of the cache's window table. The cache then walks
+the rectangle's tiles, one a cycle. A tile whose tag is present, valid or
+pending, is pinned once more. A missing tile takes a slot of its bank that is
+unpinned and not pending, chosen round robin, is retagged as pending, and its
+refill is queued. A pending slot is never taken, because its burst would then
+land in the new tile, and it frees itself when its burst ends. The entry
+records the rectangle's first strip and first tile row and the slot of each of
+its tiles, at most 3 strips by 4 tile rows. The intake holds one post while the
+walker finishes the previous one, and ``o_post_ready`` is low while the window
+table is full or the intake is occupied. The walker waits, and the post is
+never dropped, while no slot of the bank is free or the refill queue is full.
+
+A post is clamped and split into tiles in three cycles. The walker then takes
+one tile a cycle through a registered 64-way tag compare and a decision stage,
+with one idle cycle between posts, so a 12-tile post is walked 17 cycles after
+it is taken. A retag is forwarded to a following compare of the same tile in
+the same cycle.
+
+A reader gives a handle and a pixel position (``cache_req_t``). The cache
+clamps x and y into the frame, finds the strips of pixels x to x + 16 and the
+tile row of y, takes their slots from the entry, and reads the banks. Tags are
+not compared on a read. A read waits while its entry is still being walked or
+one of its slots is pending, which stalls that port alone. Responses of one
+port return in request order, four cycles after the request when the tiles
+are valid. The response gives 17 pixels, an ``outside``
+flag per pixel and ``line_outside`` for the unclamped position, and a
+``poison`` flag per pixel. Pixels that lie in a strip past the last strip of
+the entry are undefined and never poisoned. A read whose line lies outside the
+entry's tile rows is an error, and an assertion catches it.
+
+Refill beats are written into the banks as they arrive and take priority over
+reads, so the DMA never waits on a bank. A refill is issued only when the
+slot's pixel commit counter covers the tile's block row. A refill whose burst
+returned an error marks its tile poisoned. A read of a tile at or below
+``fail_row`` of a failed slot is poisoned as well, read live.
+
+The warp releases every handle of a block at the end of the block's load, in
+block order, kept or not. Handles are allocated and released in the same
+order, so the window table is a ring, and handles are given out from 0 after
+reset in ring order. A release names the oldest live handle and unpins each
+tile of its entry once. ``o_release_ready`` is low while an earlier release is
+still being applied. When the sequencer allocates a slot for writing (``i_slot_alloc_valid``)
+every tile that names that slot becomes empty in the next cycle. No tile of a
+slot being allocated can be pinned or pending, because no frame in the block
+references a free slot and no burst of it is in flight.
+
+The table below gives the figures of each cache.
+
+===================== ============================================
+Item                  Value
+===================== ============================================
+Tile slots            128, 64 per bank
+Window table          32 handles, ring order
+Tiles per window      At most 3 strips by 4 tile rows
+Pin count             0 to 32
+Refills               16 queued or in flight
+Read ports            Estimator (fine or composer) and warp
+===================== ============================================
+
+6.2 Ordering
+------------
+
+The table below gives the outcome where requests meet in one cache.
+
+====================================== ========================================
+Requests that meet                     Outcome
+====================================== ========================================
+Refill beat and read of one bank       The refill is written, the read waits
+Read of a pending slot                 Waits for the refill's last beat
+Reads of the two ports                 Round robin per bank cycle
+Post tile and release of one slot      Both apply, the pin count is unchanged
+Slot allocation and post of its tiles  Cannot happen, the slot is not
+                                       referenced
+====================================== ========================================
+
+6.3 Deadlock
+------------
+
+Every block in a FIFO downstream of a poster has its handles allocated and
+its refills queued, so a reader waits only for refills, which the DMA
+completes on its own. A poster waits only for a free handle or an unpinned
+slot, which the warp frees as it finishes earlier blocks. A window takes at
+most 8 slots of a bank, well under its 64.
 
 7 Pixel Path
 ============
@@ -356,13 +437,15 @@ a_w_length                     Every W burst has AWLEN plus one beats
 
 The coarse estimator (``vtnr_coarse``) takes descriptors through a two-entry
 input queue into a load stage, which works out the block's decimated support,
-its band window and its ring groups, and copies the support and the window
-from the current ring and the band into a load buffer. The search
+its band window and its ring groups in two register stages, and copies the
+support and the window from the current ring and the band into a load buffer. The search
 (``vtnr_coarse_search``) then takes the whole buffer, so the next block loads
 while this one is searched. A result stage sets ``coarse``, ORs a sticky
-per-context flag into ``failed[0]``, posts the fine window of frame t-1 to
-cache 0 through a four-entry post queue that drops a post when full, and
-feeds an output queue of eight descriptors. The output queue lets the coarse
+per-context flag into ``failed[0]`` and sets ``coarse_lost`` and ``v1_lost``
+when the block's own band lines failed. It posts the fine window of frame t-1
+to cache 0 and holds the block until the post is taken, then writes the
+returned handle into ``handle[0]``, sets ``posted[0]`` and feeds an output
+queue of eight descriptors. The output queue lets the coarse
 estimator run about one DRAM round trip ahead of the fine estimator.
 
 The current ring (``vtnr_coarse_cur``) holds 16 decimated lines of the
@@ -377,8 +460,15 @@ The band (``vtnr_coarse_band``) holds 16 decimated lines of frame t-1 in a
 lines as ring room, the slot's commit counter and the 256-beat limit allow.
 It follows the DMA's split into bursts of at most 16 beats within 4 KB, so a
 failed burst fails every line it touches, and a line counts as present only
-when the burst holding its last beat has ended. The band serves one frame at
-a time, so the first block of a frame waits one DRAM round trip.
+when the burst holding its last beat has ended. Lines are placed at running
+ring positions, so a frame starts right after the previous frame's last line,
+and each ring line is tagged with the context it was fetched for. The band
+holds lines of up to two frames. Once the lines of one frame are requested,
+it looks for the next frame in the context table (the next context, frame
+number plus one) and fetches that frame's first lines as soon as ring room and
+the slot's commit counter allow, so the first block of a frame does not wait
+for the previous frame's reads to drain. Contexts are given round robin with
+consecutive frame numbers (section 3.1), which the band relies on.
 
 The search keeps a 12 x 12 window of decimated samples whose rows shift up as
 the search moves down, evaluates two candidates a cycle on 32
@@ -403,10 +493,11 @@ drain stage, followed by an output FIFO of four descriptors. The load stage
 (``vtnr_fine_load``) registers the descriptor with its context, reads the B
 current lines from the line buffer (line H-1 stands in for lines below the
 frame) and the (B+6) x (B+6) window of frame t-1 from cache 0, one request a
-line at 8x8 and two at 16x16 (at x0 and x0 + 5). It computes DEV as the
-lines arrive and ORs the poison of the window pixels only. A finished load is
-held until the search stage takes it, so the next block loads while the
-current one is searched.
+line at 8x8 and two at 16x16 (at x0 and x0 + 5), each with the block's cache
+handle. It computes DEV as the lines arrive and ORs the poison of the window
+pixels only into ``failed[0]`` and ``v1_lost``. A finished load is held until
+the search stage takes it, so the next block loads while the current one is
+searched.
 
 The search stage (``vtnr_fine_search``) copies the window and the current
 block from the loader in one cycle. One 25-bit candidate mask drives the
@@ -467,15 +558,16 @@ vtnr_composer                FIFO of eight blocks and the connections
 13.1 Front stage
 ----------------
 
-The front stage takes one descriptor at a time. It computes the block centre
-and its field entry (ex, ey), waits until block row ey of the band is
-resident, reads the entry and forms the three predictors, then pushes the
-block into the FIFO and posts its windows. A block takes about six cycles in
-the front stage. A post that finds the previous post of its cache still
-waiting is dropped, so the front stage never waits for a cache. When
-reference 1 has failed for the block, the front stage reads no entry and
-marks the block for the left-neighbour rule. Its predictors are then formed
-in the loader, and no window is posted for it.
+The front stage takes one descriptor at a time. When ``v1_lost`` is set it
+first replaces v1 by the substitute of the specification's section 8.2, from
+the last good v1 of the row, which it keeps per context, or from the coarse
+vector. It computes the block centre and its field entry (ex, ey), waits until
+block row ey of the band is resident, reads the entry and forms the three
+predictors. It then posts the window of every present reference to its cache,
+holds each post until it is taken, and pushes the block into the FIFO with the
+returned handles once every post is taken. A block takes six or seven cycles
+in the front stage when the caches take its posts at once. The front stage
+never waits for the result of another block.
 
 13.2 Field band
 ---------------
@@ -487,9 +579,12 @@ parity of the row's first entry. One read request covers one whole block
 row. Up to four requests are outstanding. Row r is requested once the slot's
 field commit counter exceeds r, and only while r lies between the lowest row
 that the current block row can reach and the highest row that the next block
-row can reach. The band restarts at the first block of every frame with two
-or more references, after the reads of the previous frame have returned. A
-row is failed when any of its beats returned an error, or when the slot is
+row can reach. Each ring row is keyed by its block row and frame number, and a
+frame start does not clear the ring. A small queue of the reads in flight
+tells each returning beat which ring row it fills, and a new row waits only
+until its own ring row has no read in flight, so the next frame's first rows
+are fetched while the previous frame's reads are still returning. A row is
+failed when any of its beats returned an error, or when the slot is
 failed and the row lies at or below ``fail_row``.
 
 13.3 Loads and refinement
@@ -497,10 +592,8 @@ failed and the row lies at or below ``fail_row``.
 
 The loader takes a block from the FIFO when one of its two buffer slots is
 free, and reads the B current lines and the window of every refined
-reference, one request a cycle on each port. A window is B + 1 or B + 2 lines
-of B + 1 or B + 2 pixels. A block under the left-neighbour rule waits until
-the engine has finished the block to its left, because its predictors are
-that block's final vectors.
+reference, one request a cycle on each port, each with the reference's cache
+handle. A window is B + 1 or B + 2 lines of B + 1 or B + 2 pixels.
 
 The engine evaluates the nine candidates of each refined reference in raster
 order on its own ``vtnr_sad_array``, one slice a cycle. A candidate outside
@@ -512,14 +605,13 @@ lines in one cycle.
 
 The table below gives the cycles per block with an always-hitting cache and
 four references, measured by the ``composer_perf*`` tests of ``make test``.
-The last two have reference 1 failed from the first block, so every block
-follows the left-neighbour rule.
+The last two have v1 lost in every block, so every block uses the substitute.
 
 ======== ================ ================ =================
 Block    Predictors       Cycles per block Limit (0.9 x B^2)
 ======== ================ ================ =================
 8 x 8    Field            38.0             57.6
-16 x 16  Field            118.4            230.4
-8 x 8    Left neighbour   54.1             57.6
-16 x 16  Left neighbour   146.5            230.4
+16 x 16  Field            118.3            230.4
+8 x 8    Substitute v1    37.2             57.6
+16 x 16  Substitute v1    103.0            230.4
 ======== ================ ================ =================
