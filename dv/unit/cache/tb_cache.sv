@@ -43,7 +43,7 @@ module tb_cache;
   localparam int WATCHDOG = 20000;
   localparam int POST_STALL_LIMIT = 64;
   localparam int READY_LIMIT = 24;  // cycles at the port head, refill beats not counted
-  localparam int WALK_SLACK = 16;  // cycles from a post or its last refill to the end of its walk
+  localparam int WALK_SLACK = 3;  // cycles past one a tile at the end of a walk
   localparam int BEAT_HISTORY = 16384;
   localparam int FIRST_FRAME = NUM_REFS;  // frames 0 to 3 are written before reset ends
 
@@ -154,6 +154,7 @@ module tb_cache;
     int          trow1;
     longint      posted;
     longint      released;
+    longint      walked;  // latest end of its walk
     int          reads_total;
     int          reads_done;
     ReadOp       answered[$];
@@ -374,6 +375,7 @@ module tb_cache;
     longint           beats_total[NUM_REFS];
     longint           last_rsp[PORTS][NUM_REFS];
     longint           beat_history[NUM_REFS][BEAT_HISTORY];
+    longint           walk_end[NUM_REFS];  // walk bound of the last window released
 
     // running counts per cache for the report of a late read
     longint           n_post_held[NUM_REFS];
@@ -637,6 +639,7 @@ module tb_cache;
         rd_req_wait[k]      = 1'b0;
         beats_total[k]      = 0;
         for (int p = 0; p < PORTS; p++) last_rsp[p][k] = 0;
+        walk_end[k] = 0;
         for (int i = 0; i < BEAT_HISTORY; i++) beat_history[k][i] = 0;
         for (int p = 0; p < PORTS; p++) req_cur[p][k] = null;
       end
@@ -1214,10 +1217,31 @@ module tb_cache;
       return text;
     endfunction
 
-    // Earliest cycle a read can be answered. A post is taken only
-    // while the walker is idle, so a walk ends within a few cycles of the
-    // later of its post and the issue of its own last refill. The read then
-    // waits only for its own tiles. -1 when a tile has no finished refill.
+    // Latest end of a window's walk. The walk starts after the post is split
+    // and the previous walk has ended, and it can wait for a slot or queue
+    // room only until its own last refill is queued, which is no later than
+    // that refill's issue. Set at the release, when every refill is known.
+    function void walk_bound(Window win);
+      longint begin_cycle;
+      int     tiles;
+      int     k;
+      k           = win.cache;
+      tiles       = (win.strip1 - win.strip0 + 1) * (win.trow1 - win.trow0 + 1);
+      begin_cycle = win.posted + 3;
+      if (walk_end[k] + 1 > begin_cycle) begin_cycle = walk_end[k] + 1;
+      for (int s = win.strip0; s <= win.strip1; s++)
+        for (int t = win.trow0; t <= win.trow1; t++) begin
+          longint key;
+          key = tile_key(k, win.gen, s, t);
+          if (tile_issue.exists(key) && tile_issue[key] >= win.posted && tile_issue[key] + 1 > begin_cycle)
+            begin_cycle = tile_issue[key] + 1;
+        end
+      win.walked  = begin_cycle + tiles + WALK_SLACK;
+      walk_end[k] = win.walked;
+    endfunction
+
+    // Earliest cycle a read can be answered: its window walked and the tiles
+    // it touches refilled. -1 when such a tile has no finished refill.
     function longint ready_cycle(ReadOp op);
       Window  win;
       longint ready;
@@ -1226,15 +1250,7 @@ module tb_cache;
       win   = op.win;
       k     = win.cache;
       ready = op.accepted;
-      if (win.posted + WALK_SLACK > ready) ready = win.posted + WALK_SLACK;
-      for (int s = win.strip0; s <= win.strip1; s++)
-        for (int t = win.trow0; t <= win.trow1; t++) begin
-          longint key;
-          key = tile_key(k, win.gen, s, t);
-          if (tile_issue.exists(key) && tile_issue[key] >= win.posted &&
-              tile_issue[key] + WALK_SLACK > ready)
-            ready = tile_issue[key] + WALK_SLACK;
-        end
+      if (win.walked > ready) ready = win.walked;
       use_setup(setup_of(win.gen));
       cy = clamp(op.y, 0, height - 1);
       for (int s = clamp(op.x, 0, width - 1) / STRIP_PIXELS;
@@ -1281,11 +1297,11 @@ module tb_cache;
           ev[e] = event_history[k][op.responded%BEAT_HISTORY][e] - event_history[k][start%BEAT_HISTORY][e];
         fail($sformatf({"cache %0d %s read (%0d,%0d) of handle %0d answered at %0d, %0d cycles after ",
                         "it was ready at the head of its port at %0d (%0d refill beats not counted). ",
-                        "Window posted %0d, read taken %0d, port free %0d, last refill of the window's ",
-                        "walk issued %0d. During the wait: post held %0d cycles, %0d releases, %0d ",
+                        "Window posted %0d, walk bound %0d, read taken %0d, port free %0d, last refill of the ",
+                        "window's walk issued %0d. During the wait: post held %0d cycles, %0d releases, %0d ",
                         "refill requests, %0d est and %0d warp responses. Other port at the answer: %s"},
                        k, op.port == EST ? "est" : "warp", op.x, op.y, op.win.handle, op.responded,
-                       wait_cycles, start, beats, op.win.posted, op.accepted, op.port_free, last_miss,
+                       wait_cycles, start, beats, op.win.posted, op.win.walked, op.accepted, op.port_free, last_miss,
                        ev[0], ev[1], ev[2], ev[3], ev[4], op.note));
       end
     endfunction
@@ -1363,6 +1379,7 @@ module tb_cache;
           Window win;
           win = live[k].pop_front();
           if (win != rel_cur[k]) fail($sformatf("cache %0d release out of order", k));
+          walk_bound(win);
           foreach (win.answered[i]) check_prompt(win.answered[i]);
           win.answered.delete();
           win.released = cycle;
