@@ -6,6 +6,10 @@ SYN_DIR = $(BUILD)/syn
 SYN_THREADS ?= 2
 SYN_SIZE    ?= full
 
+# Root of the rtl/ folder that is synthesized; the work tree unless a copy of
+# the RTL is given
+SOURCE_ROOT ?= .
+
 SYN_DEFINES_full    :=
 SYN_DEFINES_reduced = $(DEFINES_reduced)
 
@@ -20,10 +24,10 @@ SYN_REPORTS = summary.rpt endpoints.rpt paths.rpt paths_registers.rpt paths_outp
 define SYN_CMD
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_OUT)
-	@rm -f $(addprefix $(SYN_OUT)/,$(SYN_REPORTS) vtnr_top.v)
-	@echo "synth: gatesyn, $(SYN_SIZE) size, log in $(SYN_LOG)"
+	@rm -rf $(addprefix $(SYN_OUT)/,$(SYN_REPORTS) vtnr_top.v stages)
+	@echo "synth: gatesyn, $(SYN_SIZE) size, RTL in $(SOURCE_ROOT)/rtl, log in $(SYN_LOG)"
 	@start=$$(date +%s); \
-	  gatesyn tools/synth.tcl $(SYN_OUT) $(SYN_THREADS) $(SYN_DEFINES_$(SYN_SIZE)) > $(SYN_LOG) 2>&1; \
+	  gatesyn tools/synth.tcl $(SYN_OUT) $(SYN_THREADS) $(SOURCE_ROOT) $(SYN_DEFINES_$(SYN_SIZE)) > $(SYN_LOG) 2>&1; \
 	  status=$$?; \
 	  echo "synth: wall time $$(( $$(date +%s) - start )) s" | tee -a $(SYN_LOG); \
 	  if [ $$status -ne 0 ]; then tail -30 $(SYN_LOG); echo "synth: gatesyn exited $$status"; exit 1; fi

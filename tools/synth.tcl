@@ -2,15 +2,18 @@
 # synth.tcl : gatesyn synthesis of vtnr_top at the ASAP7 slow corner
 # =============================================================================
 
-# Usage: gatesyn tools/synth.tcl OUT_DIR THREADS [NAME=VALUE ..]
-# Run from the repository root. Each NAME=VALUE becomes a define of the RTL.
+# Usage: gatesyn tools/synth.tcl OUT_DIR THREADS SOURCE_ROOT [NAME=VALUE ..]
+# Run from the repository root. The RTL is read from SOURCE_ROOT/rtl, which is
+# the repository root itself unless a copy of the RTL is laid out. Each
+# NAME=VALUE becomes a define of the RTL.
 
-if {[llength $argv] < 2} {
-  error "usage: gatesyn tools/synth.tcl OUT_DIR THREADS \[NAME=VALUE ..\]"
+if {[llength $argv] < 3} {
+  error "usage: gatesyn tools/synth.tcl OUT_DIR THREADS SOURCE_ROOT \[NAME=VALUE ..\]"
 }
-set out_dir [lindex $argv 0]
-set threads [lindex $argv 1]
-set defines [lrange $argv 2 end]
+set out_dir     [lindex $argv 0]
+set threads     [lindex $argv 1]
+set source_root [lindex $argv 2]
+set defines     [lrange $argv 3 end]
 
 if {![info exists ::env(FLOW_HOME)]} {
   error "FLOW_HOME is not set, so the ASAP7 platform cannot be found"
@@ -59,12 +62,12 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # Design
 # =============================================================================
 
-set file_list [open rtl/vtnr.f r]
+set file_list [open $source_root/rtl/vtnr.f r]
 set sources {}
 while {[gets $file_list line] >= 0} {
   set line [string trim $line]
   if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
-    lappend sources $line
+    lappend sources $source_root/$line
   }
 }
 close $file_list
@@ -86,7 +89,8 @@ read_sdc syn/vtnr.sdc
 # Build
 # =============================================================================
 
-synthesize
+# The stages are kept as hints for the equivalence check
+synthesize -stages $out_dir/stages
 
 # =============================================================================
 # Results

@@ -1,0 +1,32 @@
+# =============================================================================
+# layout.mk : place and route by laypnr, included by the Makefile
+# =============================================================================
+
+# The stock OpenROAD flow scripts run with laypnr in place of openroad, from
+# layout/config.mk and layout/vtnr.sdc, on the netlist of synth-reduced.
+PNR_DIR     = $(BUILD)/pnr
+PNR_NETLIST ?= $(SYN_DIR)/reduced/vtnr_top.v
+PNR_CORES   ?= 4
+PNR_LOG     = $(PNR_DIR)/flow.log
+
+PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/layout/config.mk \
+                LAYOUT_DIR=$(CURDIR)/layout \
+                NETLIST=$(abspath $(PNR_NETLIST)) \
+                WORK_HOME=$(abspath $(PNR_DIR)) \
+                OPENROAD_EXE=$(shell command -v laypnr) \
+                NUM_CORES=$(PNR_CORES)
+
+define PNR_CMD
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@command -v laypnr > /dev/null || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@test -s $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth-reduced"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: laypnr on $(PNR_CORES) cores, netlist $(PNR_NETLIST), log in $(PNR_LOG)"
+	@start=$$(date +%s); \
+	  $(MAKE) -C $(PNR_DIR) -f $$FLOW_HOME/Makefile $(PNR_FLOW_VARS) finish > $(PNR_LOG) 2>&1; \
+	  status=$$?; \
+	  echo "pnr: wall time $$(( $$(date +%s) - start )) s" | tee -a $(PNR_LOG); \
+	  if [ $$status -ne 0 ]; then tail -30 $(PNR_LOG); echo "pnr: the flow exited $$status"; exit 1; fi
+	$(PYTHON) layout/pnr_summary.py $(PNR_DIR) > $(PNR_DIR)/summary.txt; \
+	  status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
+endef
