@@ -11,11 +11,15 @@ SEED    ?= 1
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/layout.mk
+include tools/eqcheck.mk
+include tools/gate.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean
+.PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean \
+        synth synth-reduced pnr eqcheck gate
 
 all: lint elab test
 
@@ -56,7 +60,8 @@ elab:
 	@tail -3 $(BUILD)/elab.log
 
 # =============================================================================
-# Synthesis, outside CI: SYN_SIZE=full (default) or reduced
+# Synthesis, layout, equivalence and gate-level runs, outside CI. SYN_SIZE is
+# full (default) or reduced, and SOURCE_ROOT names a copy of rtl/ and dv/.
 # =============================================================================
 
 synth:
@@ -64,6 +69,15 @@ synth:
 
 synth-reduced:
 	$(MAKE) synth SYN_SIZE=reduced
+
+pnr:
+	$(PNR_CMD)
+
+eqcheck:
+	$(EQ_CMD)
+
+gate:
+	$(GATE_CMD)
 
 # =============================================================================
 # Tests

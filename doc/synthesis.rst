@@ -132,23 +132,30 @@ not timed at this step. The table below gives the figures of both builds.
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
 ================================== ================== ======================
-Cells                              729,836            169,581
-Flip-flops                         149,625            37,009
-Macros                             258                80
-Total area                         319,005 um2        68,495 um2
-Macro area                         215,058 um2        43,966 um2
-Flip-flop area                     43,632 um2         10,793 um2
-Other logic area                   60,315 um2         13,737 um2
-Estimated worst slack              +3 ps              +2 ps
-Unbuffered worst slack             -797.5 ps          +237 ps
-Unbuffered total negative slack    -922,704 ps        0 ps
-Unbuffered failing endpoints       5,311              0
-Wall time (2 threads)              311 s              51 s
+Cells                              729,836            730,160
+Flip-flops                         149,625            153,409
+Macros                             258                108
+Total area                         319,005 um2        174,715 um2
+Macro area                         215,058 um2        69,942 um2
+Flip-flop area                     43,632 um2         44,736 um2
+Other logic area                   60,315 um2         60,037 um2
+Estimated worst slack              +3 ps              +11 ps
+Unbuffered worst slack             -797.5 ps          -374.9 ps
+Unbuffered total negative slack    -922,704 ps        -331,468 ps
+Unbuffered failing endpoints       5,311              1,976
+Wall time                          311 s (2 threads)  135 s (4 threads)
 ================================== ================== ======================
 
-The full build includes the coarse and fine estimators and the composer. The
-reduced build was not synthesized again after they were added, so its column
-gives the build without them. In the full build the clock of 3125 ps is met by
+Both builds include the coarse and fine estimators and the composer, but the
+two columns come from different revisions of the RTL, the reduced column
+from the later one. In the reduced build the unbuffered timing fails in the
+cache (1,969 endpoints, worst -374.9 ps from ``u_port.look_strip_r`` to
+``u_ref_cache.tag_r``), the DMA write pool (4 endpoints, -123.4 ps to a
+splitter's ``addr_r``) and the input stage (3 endpoints, -99.8 ps from ``y_r``
+to ``dec_addr_r``). The reduced build has nearly as many cells as the full one, because only the line
+buffer and the decimator arrays scale with the frame size, and most of the
+logic and flip-flops are in the estimators, the composer and the caches. In
+the full build the clock of 3125 ps is met by
 the estimate with 3 ps to spare, while the unbuffered timing fails at 5,311
 endpoints. The figures were read from ``summary.rpt``, ``area.rpt``,
 ``estimate.rpt`` and the log, and the summary that ``make synth`` prints gives
@@ -226,7 +233,8 @@ slack to it.
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * The block-sum arrays of the input stage are not in the netlist (section
   3.2), so the area grows when the estimators are added.
-* Equivalence of the netlist to the RTL has not been checked.
+* Layout, equivalence and gate-level runs of the reduced netlist are
+  described in ``doc/layout.rst``.
 * The read of a one-read one-write macro at the address being written returns
   the old word in the model, which the wrappers rely on, but the macro's
   Liberty file does not state it.

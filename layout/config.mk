@@ -1,0 +1,63 @@
+# =============================================================================
+# config.mk : layout of vtnr_top on ASAP7
+# =============================================================================
+
+export DESIGN_NAME     = vtnr_top
+export DESIGN_NICKNAME = vtnr_top
+export PLATFORM        = asap7
+export CORNER          = WC
+
+# The netlist comes from synthesis. NETLIST and LAYOUT_DIR are set by the
+# make target that calls the flow.
+export SYNTH_NETLIST_FILES = $(NETLIST)
+export SDC_FILE            = $(LAYOUT_DIR)/vtnr.sdc
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+# Setup is closed at the slow corner and hold at both. The macro views hold a
+# single corner, so they are read at both.
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# RAM macros
+# =============================================================================
+
+# The macros that the RAM wrappers can choose
+MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros have no layout of their own, only abstracts
+export GDS_ALLOW_EMPTY  = fake.*
+
+export MACRO_PLACE_HALO = 2 2
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY     = 0.55
+
+# The 837 port bits packed at the default pin pitch left about 1,100 router
+# violations on M4 and M5 along the bottom edge. Pins are kept 1 um apart and
+# the core is held 10 um inside the die so that the port buffers have room.
+export CORE_MARGIN       = 10
+export PLACE_PINS_ARGS   = -min_distance 1
+
+# =============================================================================
+# Timing repair
+# =============================================================================
+
+export HOLD_SLACK_MARGIN  = 0
+export SETUP_SLACK_MARGIN = 0
+
+# Worst paths of each corner, written beside the final report
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corners.tcl
