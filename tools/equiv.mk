@@ -1,5 +1,5 @@
 # =============================================================================
-# eqcheck.mk : equivalence of the netlist to the RTL by eqcheck
+# equiv.mk : equivalence of the netlist to the RTL by eqcheck
 # =============================================================================
 
 # The netlist and stages of synth-reduced are proved against a reference that
