@@ -12,14 +12,14 @@ SEED    ?= 1
 include tools/flow.mk
 include tools/synth.mk
 include tools/layout.mk
-include tools/eqcheck.mk
+include tools/equiv.mk
 include tools/gate.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean \
-        synth synth-reduced pnr eqcheck gate
+        synth synth-reduced pnr equiv gate
 
 all: lint elab test
 
@@ -73,7 +73,7 @@ synth-reduced:
 pnr:
 	$(PNR_CMD)
 
-eqcheck:
+equiv:
 	$(EQ_CMD)
 
 gate:

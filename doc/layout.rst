@@ -7,7 +7,7 @@ Villach-TNR Layout, Equivalence and Gate-Level Runs
 
 The netlist of ``make synth-reduced`` (``VTNR_MAX_WIDTH`` and
 ``VTNR_MAX_HEIGHT`` of 512) is placed and routed on ASAP7 by ``make pnr``,
-proved equal to its RTL by ``make eqcheck`` and run in the top-level
+proved equal to its RTL by ``make equiv`` and run in the top-level
 testbench by ``make gate``. The three targets are outside CI. Each fails when
 a tool fails, when a report or log is missing, or when a line that it reads
 cannot be parsed. The tools that run each step are named in
@@ -20,7 +20,7 @@ scale with the frame, so the reduced netlist has 730,160 cells against
 out whole.
 
 The targets read the RTL in ``rtl/`` of the work tree. ``SOURCE_ROOT=DIR``
-makes ``make synth-reduced``, ``make eqcheck`` and ``make gate`` read
+makes ``make synth-reduced``, ``make equiv`` and ``make gate`` read
 ``DIR/rtl`` and ``DIR/dv`` instead, so that a copy of a revision can be
 checked while the work tree changes.
 
@@ -139,7 +139,7 @@ data inputs carry most of the 35,913 hold buffers.
 3.1 Method
 ----------
 
-``make eqcheck`` writes a reference of the RTL with the defines of the
+``make equiv`` writes a reference of the RTL with the defines of the
 reduced build, in which every register and memory of the RTL is kept and
 nothing is optimised. It then proves the netlist of ``make synth-reduced``
 equal to it, with the inner stages that synthesis wrote
@@ -154,7 +154,7 @@ input, a run out of its time or memory budget, or no answer fails it.
 3.2 Results
 -----------
 
-The table below gives the runs of ``make eqcheck`` on the reduced netlist
+The table below gives the runs of ``make equiv`` on the reduced netlist
 (730,160 cells), each on one thread. Neither proved the netlist equal to the
 RTL, and neither found a difference.
 
