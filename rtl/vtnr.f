@@ -51,6 +51,7 @@ rtl/vtnr_composer.sv
 rtl/vtnr_confidence.sv
 rtl/vtnr_warp_load.sv
 rtl/vtnr_warp_interp.sv
+rtl/vtnr_warp_beat.sv
 rtl/vtnr_warp.sv
 rtl/vtnr_median.sv
 rtl/vtnr_blend.sv

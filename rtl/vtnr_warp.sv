@@ -57,10 +57,7 @@ module vtnr_warp
   localparam int unsigned WIN_W = SEG_PIXELS * PIXEL_W + SEG_PIXELS + 1;
   localparam int unsigned EVEN_LINES = MAX_BLOCK / 2 + 1;  // lines 0, 2, .. 16
   localparam int unsigned ODD_LINES = MAX_BLOCK / 2;  // lines 1, 3, .. 15
-  localparam int unsigned STAGES = 4;  // interpolator depth
   localparam int unsigned RELEASE_DEPTH = 2;
-  localparam int unsigned OUT_DEPTH = 8;  // beats read and not yet taken
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
@@ -320,24 +317,22 @@ module vtnr_warp
   // enable and address straight from flops. A beat is read only when the
   // output queue will have room for it, so the beat pipeline never stalls
   // and the downstream ready reaches no macro pin.
-  logic                   emit_r;
-  logic                   emit_nxt;
-  logic                   out_half_r;
-  logic                   out_half_nxt;
-  logic                   seq_active_r;
-  logic                   seq_active_nxt;
-  logic [            3:0] seq_line_r;
-  logic [            3:0] seq_line_nxt;
-  logic [            2:0] seq_pair_r;
-  logic [            2:0] seq_pair_nxt;
-  logic                   seq_block16;
-  logic                   seq_line_end;
-  logic                   seq_block_end;
-  logic                   seq_chain;
-  logic                   seq_begin;
-  logic [OUT_COUNT_W-1:0] out_used_r;
-  logic [OUT_COUNT_W-1:0] out_used_nxt;
-  logic                   out_pop;
+  logic       emit_r;
+  logic       emit_nxt;
+  logic       out_half_r;
+  logic       out_half_nxt;
+  logic       seq_active_r;
+  logic       seq_active_nxt;
+  logic [3:0] seq_line_r;
+  logic [3:0] seq_line_nxt;
+  logic [2:0] seq_pair_r;
+  logic [2:0] seq_pair_nxt;
+  logic       seq_block16;
+  logic       seq_line_end;
+  logic       seq_block_end;
+  logic       seq_chain;
+  logic       seq_begin;
+  logic       beat_room;
 
   assign seq_block16   = half_block16_r[out_half_r];
   assign seq_line_end  = seq_pair_r == (seq_block16 ? 3'd7 : 3'd3);
@@ -369,9 +364,7 @@ module vtnr_warp
     end
   end
 
-  // beats read and not yet taken from the output queue
-  assign out_used_nxt = out_used_r + OUT_COUNT_W'(emit_r) - OUT_COUNT_W'(out_pop);
-  assign emit_nxt     = seq_active_nxt && (out_used_nxt < OUT_COUNT_W'(OUT_DEPTH));
+  assign emit_nxt = seq_active_nxt && beat_room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -380,14 +373,12 @@ module vtnr_warp
       seq_active_r <= 1'b0;
       seq_line_r   <= '0;
       seq_pair_r   <= '0;
-      out_used_r   <= '0;
     end else begin
       emit_r       <= emit_nxt;
       out_half_r   <= out_half_nxt;
       seq_active_r <= seq_active_nxt;
       seq_line_r   <= seq_line_nxt;
       seq_pair_r   <= seq_pair_nxt;
-      out_used_r   <= out_used_nxt;
     end
   end
 
@@ -559,205 +550,36 @@ module vtnr_warp
   // Beat pipeline
   // ===========================================================================
 
-  // stage 1: beat position and block fields, RAM read in flight
-  logic                  p1_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // keep is already folded into p1_use_r, and the handles are released at load
-  block_t                p1_block_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                  p1_block16_r;
-  logic   [NUM_REFS-1:0] p1_use_r;
-  logic   [         3:0] p1_line_r;
-  logic   [         2:0] p1_pair_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p1_valid_r <= 1'b0;
-    end else begin
-      p1_valid_r <= emit_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (emit_r) begin
-      p1_block_r   <= half_block_r[out_half_r];
-      p1_block16_r <= seq_block16;
-      p1_use_r     <= half_use_r[out_half_r];
-      p1_line_r    <= seq_line_r;
-      p1_pair_r    <= seq_pair_r;
-    end
-  end
-
-  // stage 2: samples of every reference for both lanes
-  typedef struct packed {
-    logic [SEG_PIXELS-1:0][PIXEL_W-1:0] pixels;
-    logic [SEG_PIXELS-1:0]              outside;
-    logic                               line_outside;
-  } win_line_t;
-
-  logic      [NUM_REFS-1:0][   LANES-1:0][3:0][PIXEL_W-1:0] sample;
-  logic      [   LANES-1:0][NUM_REFS-1:0]                   sample_ok;
-  pix_beat_t                                                beat_nxt;
-  logic      [ LB_LINE_W:0]                                 ring_sum;
-
-  always_comb begin
-    for (int k = 0; k < NUM_REFS; k++) begin
-      win_line_t upper;
-      win_line_t lower;
-      logic [1:0] fx;
-      logic [1:0] fy;
-      upper = p1_line_r[0] ? odd_rdata[k] : even_rdata[k];
-      lower = p1_line_r[0] ? even_rdata[k] : odd_rdata[k];
-      fx    = p1_block_r.vec[k].x[1:0];
-      fy    = p1_block_r.vec[k].y[1:0];
-      for (int l = 0; l < LANES; l++) begin
-        logic [4:0] col;
-        logic       bad;
-        col = {1'b0, p1_pair_r, 1'(l)};
-        sample[k][l][0] = upper.pixels[col];
-        sample[k][l][1] = upper.pixels[col+5'd1];
-        sample[k][l][2] = lower.pixels[col];
-        sample[k][l][3] = lower.pixels[col+5'd1];
-        bad = upper.line_outside || upper.outside[col] ||
-              ((fx != 2'd0) && (upper.line_outside || upper.outside[col + 5'd1])) ||
-              ((fy != 2'd0) && (lower.line_outside || lower.outside[col])) ||
-              ((fx != 2'd0) && (fy != 2'd0) &&
-               (lower.line_outside || lower.outside[col + 5'd1]));
-        sample_ok[l][k] = p1_use_r[k] && !bad;
-      end
-    end
-  end
-
-  assign ring_sum = (LB_LINE_W + 1)'(p1_block_r.lb_line) + (LB_LINE_W + 1)'(p1_line_r);
-
-  always_comb begin
-    beat_nxt = '0;
-    beat_nxt.ctx = p1_block_r.ctx;
-    beat_nxt.rowseq = p1_block_r.rowseq;
-    beat_nxt.line       = (ring_sum >= (LB_LINE_W + 1)'(LB_LINES))
-                          ? LB_LINE_W'(ring_sum - (LB_LINE_W + 1)'(LB_LINES))
-                          : LB_LINE_W'(ring_sum);
-    beat_nxt.row_line = p1_block_r.lb_line;
-    beat_nxt.bx = p1_block_r.bx;
-    beat_nxt.by = p1_block_r.by;
-    beat_nxt.pair = p1_pair_r;
-    beat_nxt.line_last = p1_pair_r == (p1_block16_r ? 3'd7 : 3'd3);
-    beat_nxt.block_last = beat_nxt.line_last && (p1_line_r == (p1_block16_r ? 4'd15 : 4'd7));
-    beat_nxt.row_last = p1_block_r.row_last;
-    beat_nxt.frame_last = p1_block_r.frame_last;
-    for (int l = 0; l < LANES; l++) begin
-      beat_nxt.cur[l] = cur_rdata[{p1_pair_r, 1'(l)}*PIXEL_W+:PIXEL_W];
-    end
-    beat_nxt.cand_valid = sample_ok;
-  end
-
-  logic                                                  p2_valid_r;
-  pix_beat_t                                             p2_beat_r;
-  logic      [NUM_REFS-1:0][LANES-1:0][3:0][PIXEL_W-1:0] p2_sample_r;
-  logic      [NUM_REFS-1:0][      1:0]                   p2_fx_r;
-  logic      [NUM_REFS-1:0][      1:0]                   p2_fy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p2_valid_r <= 1'b0;
-    end else begin
-      p2_valid_r <= p1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p1_valid_r) begin
-      p2_beat_r   <= beat_nxt;
-      p2_sample_r <= sample;
-      for (int k = 0; k < NUM_REFS; k++) begin
-        p2_fx_r[k] <= p1_block_r.vec[k].x[1:0];
-        p2_fy_r[k] <= p1_block_r.vec[k].y[1:0];
-      end
-    end
-  end
-
-  // stages 3 to 6: interpolation, block fields alongside
-  logic [NUM_REFS-1:0][LANES-1:0][PIXEL_W-1:0] cand;
-
-  for (genvar k = 0; k < NUM_REFS; k++) begin : g_ref
-    for (genvar l = 0; l < LANES; l++) begin : g_lane
-      vtnr_warp_interp u_interp (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_a    (p2_sample_r[k][l][0]),
-          .i_b    (p2_sample_r[k][l][1]),
-          .i_c    (p2_sample_r[k][l][2]),
-          .i_d    (p2_sample_r[k][l][3]),
-          .i_fx   (p2_fx_r[k]),
-          .i_fy   (p2_fy_r[k]),
-          .o_cand (cand[k][l])
-      );
-    end
-  end
-
-  logic      [STAGES-1:0] tail_valid_r;
-  pix_beat_t [STAGES-1:0] tail_beat_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_valid_r <= '0;
-    end else begin
-      tail_valid_r <= {tail_valid_r[STAGES-2:0], p2_valid_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p2_valid_r) begin
-      tail_beat_r[0] <= p2_beat_r;
-    end
-    for (int i = 1; i < STAGES; i++) begin
-      if (tail_valid_r[i-1]) begin
-        tail_beat_r[i] <= tail_beat_r[i-1];
-      end
-    end
-  end
-
-  // output queue
-  pix_beat_t                   out_beat;
-  logic                        out_room;
-  logic      [OUT_COUNT_W-1:0] out_count;
-
-  always_comb begin
-    out_beat = tail_beat_r[STAGES-1];
-    for (int l = 0; l < LANES; l++) begin
-      for (int k = 0; k < NUM_REFS; k++) begin
-        out_beat.cand[l][k] = cand[k][l];
-      end
-    end
-  end
-
-  vtnr_fifo #(
-      .WIDTH($bits(pix_beat_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(tail_valid_r[STAGES-1]),
-      .o_ready(out_room),
-      .i_data (out_beat),
-      .o_valid(o_beat_valid),
-      .i_ready(i_beat_ready),
-      .o_data (o_beat),
-      .o_count(out_count)
+  vtnr_warp_beat u_beat (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_emit      (emit_r),
+      .o_room      (beat_room),
+      .i_ctx       (half_block_r[out_half_r].ctx),
+      .i_rowseq    (half_block_r[out_half_r].rowseq),
+      .i_lb_line   (half_block_r[out_half_r].lb_line),
+      .i_bx        (half_block_r[out_half_r].bx),
+      .i_by        (half_block_r[out_half_r].by),
+      .i_row_last  (half_block_r[out_half_r].row_last),
+      .i_frame_last(half_block_r[out_half_r].frame_last),
+      .i_vec       (half_block_r[out_half_r].vec),
+      .i_block16   (seq_block16),
+      .i_use       (half_use_r[out_half_r]),
+      .i_line      (seq_line_r),
+      .i_pair      (seq_pair_r),
+      .i_even_rdata(even_rdata),
+      .i_odd_rdata (odd_rdata),
+      .i_cur_rdata (cur_rdata),
+      .o_beat_valid(o_beat_valid),
+      .i_beat_ready(i_beat_ready),
+      .o_beat      (o_beat)
   );
-
-  assign out_pop = o_beat_valid && i_beat_ready;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
-      o_beat
-  ));
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_desc_valid && !o_desc_ready |=> i_desc_valid && $stable(
@@ -806,21 +628,6 @@ module vtnr_warp
   a_read_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_cur_en_r == emit_r && (!emit_r || read_cur_addr_r == {out_half_r, seq_line_r}));
-
-  // every beat read is in the pipeline or the output queue
-  int unsigned out_held;
-
-  always_comb begin
-    out_held = 32'(p1_valid_r) + 32'(p2_valid_r) + 32'(out_count);
-    for (int i = 0; i < STAGES; i++) begin
-      out_held += 32'(tail_valid_r[i]);
-    end
-  end
-
-  a_out_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_used_r) == out_held);
-  a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_valid_r[STAGES-1] |-> out_room);
 
   // Posted windows of blocks accepted and not yet released. A block holds its
   // handles from the descriptor queue to the end of its load.
