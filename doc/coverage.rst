@@ -7,7 +7,10 @@ Villach-TNR Code Coverage
 
 Coverage of the block is taken from the simulator's own coverage tool
 (``verilator_coverage``) over every test of the two-state lists
-(``dv/tests/*.list``). Each bench is built with line coverage, which also
+(``dv/tests/*.list``) except the throughput runs (``top_tput_*``). These run
+the configurations of shorter tests on frames of 512x512 and 2048x128 for six
+to eight frames each, take the longest of all tests, and would take longer
+still with coverage on, so they are left out by ``COVERAGE_FILTER``. Each bench is built with line coverage, which also
 gives the branch points, and with user coverage, which records the
 covergroups of the top-level testbench. Every test writes its own data file,
 the files are merged, and the figures are the tool's own totals of the merged

@@ -5,9 +5,11 @@
 COVERAGE_DIR      := dv/coverage
 COVERAGE_JOBS     ?= $(JOBS)
 COVERAGE_PLUSARGS ?=
+# The throughput runs repeat configurations of shorter tests at large frames.
+COVERAGE_FILTER   ?= ^(?!top_tput_)
 
 .PHONY: coverage
 
 coverage:
 	$(PYTHON) $(COVERAGE_DIR)/run_coverage.py --jobs $(COVERAGE_JOBS) --build-dir $(BUILD)/coverage \
-	  $(addprefix --plusarg ,$(COVERAGE_PLUSARGS))
+	  --filter '$(COVERAGE_FILTER)' $(addprefix --plusarg ,$(COVERAGE_PLUSARGS))

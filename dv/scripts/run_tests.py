@@ -102,7 +102,7 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression on test names")
     parser.add_argument("--build-dir", default="build/sim")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--plusarg", action="append", default=[],
                         help="plusarg added to every selected test")
