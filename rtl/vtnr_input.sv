@@ -117,6 +117,8 @@ module vtnr_input
   logic        [        BY_W-1:0]              frm_blocks_y_m1_r;
   logic        [  DEC_BEAT_W-1:0]              frm_dec_stride_r;
   logic        [      ADDR_W-1:0]              dec_addr_r;
+  logic        [      ADDR_W-1:0]              dec_addr_next_r;
+  logic                                        last_line_r;
   logic        [   2**SLOT_W-1:0][ PAGE_W-1:0] slot_base_table;
   logic        [   LB_LINE_W-1:0]              block_lines;
 
@@ -213,7 +215,7 @@ module vtnr_input
   // ===========================================================================
 
   assign line_end = (x_r == frm_width_m1_r);
-  assign last_line = (y_r == frm_height_m1_r);
+  assign last_line = last_line_r;
   assign word_end = (&x_r[3:0]) || line_end;
   assign block_last = (frm_block16_r ? (&x_r[3:0]) : (&x_r[2:0])) || line_end;
   assign row_line_last = (frm_block16_r ? (&y_r[3:0]) : (&y_r[2:0])) || last_line;
@@ -436,8 +438,14 @@ module vtnr_input
     end else if (state_r == S_LOAD) begin
       dec_addr_r <= {slot_base_table[ctx.slot] + PAGE_W'(ctx.geom.dec_offset), PAGE_BITS'(0)};
     end else if (write_pixel && dec_line_end) begin
-      dec_addr_r <= dec_addr_r + ADDR_W'({frm_dec_stride_r, 5'b0});
+      dec_addr_r <= dec_addr_next_r;
     end
+  end
+
+  // The next line's address is formed a line ahead, so the add stays off the
+  // path from the pixel position to the address register.
+  always_ff @(posedge i_clk) begin
+    dec_addr_next_r <= dec_addr_r + ADDR_W'({frm_dec_stride_r, 5'b0});
   end
 
   // ===========================================================================
@@ -490,6 +498,18 @@ module vtnr_input
           ring_line_r <= next_ring_line;
         end
       end
+    end
+  end
+
+  // Last-line flag, registered as the line advances so that the compare of
+  // the line count stays off the pixel write path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_line_r <= 1'b0;
+    end else if (state_r == S_START) begin
+      last_line_r <= (frm_height_m1_r == '0);
+    end else if (write_pixel && line_end) begin
+      last_line_r <= ((y_r + 1'b1) == frm_height_m1_r);
     end
   end
 
@@ -720,6 +740,13 @@ module vtnr_input
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_last_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {S_FRAME, S_FILL}) |-> (last_line_r == (y_r == frm_height_m1_r)));
+  a_dec_addr_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_pixel && dec_line_end |->
+      (dec_addr_next_r == dec_addr_r + ADDR_W'({frm_dec_stride_r, 5'b0})));
   a_tready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_tready);
   a_ring_limit :
