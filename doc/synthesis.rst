@@ -90,32 +90,32 @@ Liberty file.
 -------------
 
 The table below lists the arrays over 4,096 bits and the macros they map to
-in the full build, read from the netlist of ``make synth``.
+in the full build, counted in the netlist of ``make synth``.
 
-================================================== ============= ==================== =======
-Instance                                           Words x bits  Macro                Macros
-================================================== ============= ==================== =======
-``u_linebuf.u_ram``                                12288 x 256   fakeram7_256x256     48
-``u_cache.g_ref[*].u_ref_cache.g_bank[*].u_bank``  256 x 256     fakeram7_256x256     8
-``u_input.u_dec.u_acc_ram``                        1024 x 20     fakeregfile_128x64   8
-``u_input.u_dec.u_data_fifo.u_ram``                64 x 256      fakeregfile_64x64    4
-``u_writeout.u_data_fifo.u_ram``                   32 x 256      fakeregfile_32x46    6
-``u_field_writer.u_data_fifo.u_ram``               32 x 256      fakeregfile_32x46    6
-``u_warp.u_current``                               32 x 256      fakeregfile_32x46    6
-``u_warp.g_window[*].u_even``                      18 x 290      fakeregfile_32x46    24
-``u_warp.g_window[*].u_odd``                       16 x 290      fakeregfile_32x46    24
-``u_input.u_bsum.u_acc_ram``                       512 x 24      none, removed        0
-``u_input.u_bsum.u_out.u_ram``                     1024 x 24     none, removed        0
-================================================== ============= ==================== =======
+================================================== ==================== =======
+Instance                                           Macro                Macros
+================================================== ==================== =======
+``u_linebuf.u_ram``                                fakeram7_256x256     48
+``u_cache.g_ref[*].u_ref_cache.g_bank[*].u_bank``  fakeram7_256x256     16
+``u_coarse.u_band.u_ram``                          fakeregfile_128x64   32
+``u_coarse.u_cur.u_ram``                           fakeregfile_128x64   32
+``u_composer.u_band.g_bank[*].u_ram``              fakeregfile_128x64   32
+``u_input.u_dec.u_acc_ram``                        fakeregfile_128x64   8
+``u_input.u_bsum.u_out.u_ram``                     fakeregfile_128x64   8
+``u_input.u_bsum.u_acc_ram``                       fakeregfile_128x64   4
+``u_input.u_dec.u_data_fifo.u_ram``                fakeregfile_64x64    4
+``u_writeout.u_data_fifo.u_ram``                   fakeregfile_32x46    6
+``u_field_writer.u_data_fifo.u_ram``               fakeregfile_32x46    6
+``u_warp.u_current``                               fakeregfile_32x46    6
+``u_warp.g_window[*].u_even``                      fakeregfile_32x46    28
+``u_warp.g_window[*].u_odd``                       fakeregfile_32x46    28
+================================================== ==================== =======
 
-The reference cache has eight banks (two in each of four references), and the
-warp has four windows of one even and one odd array each. The wrapper tiles each warp window array with seven 46-bit macros, and the
-seventh is removed in synthesis because none of its read bits are used. The
-block-sum arrays of the input stage are removed with all their logic, because
-their only reader is the coarse estimator, which is not built. They will map
-to four and eight ``fakeregfile_128x64`` macros once it is. In the reduced
-build the line buffer is six ``fakeram7_256x256`` macros, and the two
-decimator arrays fall under 4,096 bits and stay as flip-flops.
+The reference cache has eight banks of 512 words (two in each of four
+references), and the warp has four windows of one even and one odd array
+each. In the reduced build the line buffer is six ``fakeram7_256x256``
+macros, and the two decimator arrays fall under 4,096 bits and stay as
+flip-flops.
 
 4 Results
 =========
@@ -126,113 +126,75 @@ decimator arrays fall under 4,096 bits and stay as flip-flops.
 Two slack figures are given. The estimated slack includes the buffers, clock
 tree and port buffers that layout will add. The unbuffered slack is a timing
 of the netlist as written, with an ideal clock and wires estimated from
-fan-out, so a net that drives many macro pins has no buffer tree yet. Hold is
-not timed at this step. The table below gives the figures of both builds.
+fan-out, so a net that drives many loads has no buffer tree and is sized for
+one load. Hold is not timed at this step. The table below gives the figures
+of the full build of this RTL, read from ``timing_summary.txt``, and of the
+reduced build of an earlier revision, before the tile cache that allocates at
+post, which is the netlist of the layout (``doc/layout.rst``).
 
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
+                                                      (earlier revision)
 ================================== ================== ======================
-Cells                              729,836            730,160
-Flip-flops                         149,625            153,409
+Cells                              807,749            730,160
+Flip-flops                         172,195            153,409
 Macros                             258                108
-Total area                         319,005 um2        174,715 um2
+Total area                         330,604 um2        174,715 um2
 Macro area                         215,058 um2        69,942 um2
-Flip-flop area                     43,632 um2         44,736 um2
-Other logic area                   60,315 um2         60,037 um2
-Estimated worst slack              +3 ps              +11 ps
-Unbuffered worst slack             -797.5 ps          -374.9 ps
-Unbuffered total negative slack    -922,704 ps        -331,468 ps
-Unbuffered failing endpoints       5,311              1,976
-Wall time                          311 s (2 threads)  135 s (4 threads)
+Flip-flop area                     50,214 um2         44,736 um2
+Other logic area                   65,331 um2         60,037 um2
+Estimated worst slack              +20 ps             +11 ps
+Unbuffered worst slack             -246.6 ps          -374.9 ps
+Unbuffered total negative slack    -50,389 ps         -331,468 ps
+Unbuffered failing endpoints       333                1,976
+Unbuffered failures at macro pins  0                  not read
+Wall time                          279 s (4 threads)  135 s (4 threads)
 ================================== ================== ======================
 
-Both builds include the coarse and fine estimators and the composer, but the
-two columns come from different revisions of the RTL, the reduced column
-from the later one. In the reduced build the unbuffered timing fails in the
-cache (1,969 endpoints, worst -374.9 ps from ``u_port.look_strip_r`` to
-``u_ref_cache.tag_r``), the DMA write pool (4 endpoints, -123.4 ps to a
-splitter's ``addr_r``) and the input stage (3 endpoints, -99.8 ps from ``y_r``
-to ``dec_addr_r``). The reduced build has nearly as many cells as the full one, because only the line
-buffer and the decimator arrays scale with the frame size, and most of the
-logic and flip-flops are in the estimators, the composer and the caches. In
-the full build the clock of 3125 ps is met by
-the estimate with 3 ps to spare, while the unbuffered timing fails at 5,311
-endpoints. The figures were read from ``summary.rpt``, ``area.rpt``,
-``estimate.rpt`` and the log, and the summary that ``make synth`` prints gives
-the same values.
+The failing paths of the earlier build, which ran through the warp's window
+address (-797.5 ps), the two-half lookup of the old cache (-465.8 ps) and the
+coarse band select (-116.1 ps), are gone. The warp now drives every window RAM
+pin from a register, the cache compares tags only at post, and the band
+select takes two register stages.
 
-The table below gives the worst unbuffered path of each unit that fails, as
-the summary of ``make synth`` lists them.
+The table below gives the worst unbuffered path of each unit that fails in
+two runs of ``make synth`` on this RTL. The first run was made before the
+input stage registered its last-line flag and formed the next decimated line
+address a line ahead, which removed its path.
 
-======= ============================== ================================== =========== ==========
-Unit    Start point                    End point                          Endpoints   Worst
-======= ============================== ================================== =========== ==========
-warp    ``seq_line_r``                 Window macro read address           28          -797.5 ps
-cache   ``u_port.look_tile_row_r``     ``u_ref_cache.tag_r``               5,256       -465.8 ps
-coarse  ``load_desc_r``                ``band_select_r``                   27          -116.1 ps
-======= ============================== ================================== =========== ==========
+===== ======= ================================ ================================== ========= ==========
+Run   Unit    Start point                      End point                          Endpoints Worst
+===== ======= ================================ ================================== ========= ==========
+First input   ``u_input.y_r``                  ``u_input.dec_addr_r``             7         -211.0 ps
+Last  dma     ``u_dma.u_rd.take_r[4]``         ``u_track.wr_ptr_r`` (requester 4) 333       -246.6 ps
+===== ======= ================================ ================================== ========= ==========
 
-The cache path runs through the lookup of both halves of the sets, which the
-split between the estimator and warp ports added. These paths must be
-pipelined before layout.
-
-4.2 Paths by unit
------------------
-
-The table below lists the worst paths that the reports of the build without
-the estimators named, with their slack. The figures of the full build were
-read from the reports of
-``make synth`` (``worst.rpt``, ``paths_macros.rpt`` and ``estimate.rpt``), and
-those marked reduced from the same reports of ``make synth-reduced``. A slack
-given as met is not listed in that report but lies above its worst figure.
-
-=== ======= ================================== ================================== ============ ============
-No  Unit    Start point                        End point                          Unbuffered   Estimated
-=== ======= ================================== ================================== ============ ============
-1   top     ``i_rst_n``                        ``o_m_axi_wvalid``, ``o_irq``      met          +21 ps
-2   top     ``i_rst_n``                        ``o_m_axi_rready``, ``o_irq``      met          +2 ps
-                                                                                               (reduced)
-3   input   ``i_rst_n``                        ``o_s_axis_tready``                met          +144 ps
-4   input   ``u_input.x_r``                    ``u_input.ring_ok_r``              met          +206 ps
-5   cache   ``u_port.look_strip_r``            ``u_ref_cache.tag_r``              +83 ps       met
-6   filter  ``u_filter.u_wb_fifo.count_r``     ``u_warp.p2_sample_r``             met          +220 ps
-                                                                                               (reduced)
-=== ======= ================================== ================================== ============ ============
-
-The line buffer and the DMA read side have no path in these reports. The 40
-worst paths to macro pins are all in the warp, from +352 ps in the full build,
-so every path into the 48 line RAM macros has more slack than that. The line
-buffer registers the granted request before the RAM, the input stage takes
-the video stream through a register slice, and a DMA read splitter steps to
-its next burst one cycle after its grant (see the microarchitecture).
-
-The list below gives, by the number of the path, the change that would add
-slack to it.
-
-1. The interface needs the reset to force every valid and ready output and
-   ``o_irq`` low in the cycle it is sampled, so this feed-through stays. The
-   reset reaches the output gates through a tree shared with other loads, and
-   a separate copy of ``i_rst_n`` for the output gates would shorten it.
-2. The same as path 1.
-3. ``o_s_axis_tready`` is a flip-flop gated by the reset, ENABLE and the
-   commit state, so the reset is its latest input. No change is needed now.
-4. The accept enable of the input stage still fans out to more than 100
-   loads. No change is needed now.
-5. The lookup registers of a cache port drive more than 100 loads each. A
-   second copy of ``look_strip_r`` would give room if the path grows.
-6. The ready of the line buffer arbiter is combinational and reaches the
-   warp's sample registers in the same cycle. No change is needed now.
+The DMA path did not fail in the first run, and its logic did not change
+between the runs. It runs from the registered grant of the decimated band's
+requester through the read arbiter's request masking and round-robin
+priority into the write pointers of the burst trackers. In the netlist as
+written, seven of its gates are single-strength cells that drive 35 to 37
+loads each and take 210 to 280 ps apiece, which is the fan-out that layout
+buffers. The estimate of the same netlist meets the clock with 20 ps to
+spare. The earlier layout met setup on the same DMA logic with +79 ps at the
+slow corner (``doc/layout.rst``), but it was timed with global-route
+parasitics and on another netlist, so routed timing of this netlist is not
+known.
 
 5 Known Issues and Limits
 =========================
 
-* The paths of section 4.2 with under 100 ps of estimated slack (``i_rst_n``
-  to ``o_m_axi_wvalid``, ``o_m_axi_rready``, ``o_irq`` and, in the reduced
-  build, ``o_m_axis_tvalid`` and ``o_s_axis_tready``) are likely to fail
-  after layout unless they are changed as listed.
+* The unbuffered DMA path of section 4.1 fails by 246.6 ps at 333
+  endpoints. It is left to layout buffering, which the estimate meets by
+  20 ps, but no routed timing of this netlist exists.
+* The unbuffered results differ between runs of the same RTL, as section 4.1
+  shows, so a single run does not bound the worst path.
+* The reset reaches the valid and ready outputs and ``o_irq`` through a tree
+  shared with other loads, and the estimate names a path from ``i_rst_n`` to
+  an AXI4 valid or ready output as its latest (``o_m_axi_awvalid`` in one
+  run, ``o_m_axi_rready`` in the other). A separate copy of the reset for the
+  output gates would give it room.
 * Hold is not checked by synthesis. The minimum delays are for layout.
-* The block-sum arrays of the input stage are not in the netlist (section
-  3.2), so the area grows when the estimators are added.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.
 * The read of a one-read one-write macro at the address being written returns
