@@ -58,7 +58,10 @@ Composer           vtnr_composer,            Field band of frame t-1, block
                    vtnr_composer_load,
                    vtnr_composer_refine
 Confidence         vtnr_confidence           Exclusion and scene-cut counters
-Warp               vtnr_warp                 Source windows, bilinear units
+Warp               vtnr_warp,                Source windows, bilinear units,
+                   vtnr_warp_load,           handle releases, beat pipeline
+                   vtnr_warp_interp,
+                   vtnr_warp_beat
 Filter             vtnr_filter, vtnr_median, Two median lanes, two blend lanes,
                    vtnr_blend                write-back assembly
 Emitter            vtnr_emitter              Raster read-out, AXI4-Stream out

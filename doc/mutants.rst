@@ -87,12 +87,14 @@ the table is never rewritten and only the shortfall of each class is drawn
 and appended under new ids. A row leaves the table only when its mutant does
 not build or its line is gone from the RTL, and the next draw replaces it with
 a line of the same class. ``run.py --check`` compares every row with the RTL
-without building, and ``--prune`` removes the rows that are gone or do not
-build.
+without building. ``draw.py --prune`` moves a row whose unchanged text now
+stands on exactly one other line of its file, removes a row whose text is
+gone, and appends in the same call a replacement of the same unit and class
+drawn from another line.
 
 The coarse estimator, the fine estimator (with ``vtnr_sad_array``) and the
-composer were designed after the 30 lines were drawn. ``draw.py --units
-coarse,fine,composer`` draws one control and one data line for each of them
+composer, and later the statistics unit, joined after the 30 lines were
+drawn. ``draw.py --units coarse,fine,composer`` (and ``--units stats``) draws one control and one data line for each of them
 from its own files, with the same shuffle, and appends them under new ids, so
 each of these units has a share of two rows. A unit that loses a row is
 topped up by the same call.
@@ -124,8 +126,10 @@ Unit                              Test
 ================================= ===========================================
 dma                               ``dma_random_s1`` (``dv/tests/units.list``)
 median                            ``median_seed2`` (``dv/tests/model.list``)
-cache                             ``cache_random_s1`` (``dv/tests/units.list``)
-seq, regs                         ``seq_random_s31`` (``dv/tests/seq.list``)
+cache                             ``cache_random_b8_s1`` (``dv/tests/units.list``)
+seq                               ``seq_random_s31`` (``dv/tests/seq.list``)
+regs                              ``top_registers`` (``dv/tests/top.list``)
+stats                             ``stats_s1`` (``dv/tests/stats.list``)
 coarse                            ``coarse_random_s1`` (``dv/tests/coarse.list``)
 fine                              ``fine_random_s1`` (``dv/tests/fine.list``)
 composer                          ``composer_basic8`` (``dv/tests/composer.list``)
@@ -151,8 +155,9 @@ Every mutant ends with one of the verdicts in the table below.
 =============== ================================================================
 Verdict         Meaning
 =============== ================================================================
-killed          The test failed by a check (``TEST FAILED``), an assertion or
-                its cycle watchdog
+killed          The test failed by a check (a line holding ``TEST FAILED``),
+                an assertion, its cycle watchdog or another run-time
+                ``%Fatal`` or ``%Error`` of the simulator
 survived        The test printed ``TEST PASSED``
 not built       The mutated design does not build
 gone            The line no longer reads as the old text
@@ -171,10 +176,10 @@ and ``results.tsv`` are written to ``build/mutants/``.
 
 A unit joins ``enabled.txt`` once its own tests pass in CI.
 
-A row holds the line number of its drawn line. ``run.py --relocate`` moves a
-row whose unchanged text now stands on exactly one other line of its file,
-so an edit above a drawn line does not remove the row. A row whose text is
-gone is removed by ``run.py --prune`` and replaced by a new draw.
+A row holds the line number of its drawn line. ``draw.py --prune`` (or
+``run.py --relocate``) moves a row whose unchanged text now stands on exactly
+one other line of its file, so an edit above a drawn line does not remove the
+row. A row whose text is gone is removed and replaced by ``draw.py --prune``.
 
 5 Results
 =========

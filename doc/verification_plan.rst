@@ -95,7 +95,7 @@ Slot holds and commit counters                ``top_slow_write``, ``seq_slow_ack
 Scene cut                                     ``seq_scene_cut``, ``top_scene_cut``
 Read errors                                   ``top_read_error_*``, ``dma_partial_err_s7``,
                                               ``top_motion_read_error_*``,
-                                              ``cache_late_fail_s7``, ``seq_read_err``,
+                                              ``cache_errors_*``, ``seq_read_err``,
                                               ``coarse_read_errors_s10``,
                                               ``composer_field_err``, ``fine_poison``
 Read error charged after its context ends     ``dma_late_error``, ``seq_read_err_late``,
@@ -118,6 +118,15 @@ Composition, field band, refinement           ``composer_*``
 Vectors off every border, partial blocks      ``top_motion_borders``
 Every search range from 4 to 16               ``top_motion_range``
 Tile-cache conflicts between blocks           ``top_tput_opposite_*``, ``top_tput_rotation_*``
+Tile cache posts, handles, releases, reuse    ``cache_*`` (own model, DRAM stand-in with
+                                              latency, stalls and errors)
+Stale tiles after history depth changes       ``top_history_drop``, ``cache_reuse_*``
+Read error under several DRAM timings         ``top_read_error_timing_b8``
+Flush and size change, write channel held     ``top_flush_size_aw_hold``
+Write error with motion, composition by       ``top_write_error_motion``
+frame distance
+Lost v1 and its substitute                    ``composer_lost_*``, ``composer_field_row``,
+                                              ``model_scenarios``
 Random register sets over the whole range     ``top_random_s11`` to ``s16``,
                                               ``seq_random_s31`` to ``s36``
 ============================================= =============================================
