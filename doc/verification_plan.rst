@@ -256,11 +256,12 @@ weaknesses of the motion tests.
    ``top_motion_accuracy_b16`` and ``_b8``, printed on an ``INFO`` line). The
    block is compared with the model bit for bit, so ``top_motion_accuracy_b8``
    fails on its figure with a design that follows the specification, and it
-   is listed in ``dv/tests/known_issues.txt``. Of
-   the 105 misses at 8x8, 86 are more than one pixel off and 19 are two to
-   four quarter pixels off. The target of the specification's section 10
-   stands, and the search of section 8.2 does not meet it at 8x8 on this
-   content.
+   is listed in ``dv/tests/known_issues.txt``. Of the 105 misses at 8x8, 98
+   have the true vector outside the fine search's reach around 4 x the coarse
+   vector and 7 are lost in the search rounds, so the coarse search on
+   decimated samples is their cause on this content. The target of the
+   specification's section 10 stands, and the search of section 8.2 does not
+   meet it at 8x8 on this content.
 2. ``speckle_motion.hex`` holds six frames, so only two frames with four
    references enter the speckle figure with motion.
 3. The motion-accuracy figure leaves out partial blocks and blocks whose true
