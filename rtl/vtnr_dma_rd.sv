@@ -202,14 +202,24 @@ module vtnr_dma_rd
   dma_rd_burst_t [NUM_RD-1:0] track_head;
   logic          [NUM_RD-1:0] beat_hit;
 
+  // A burst is recorded in its tracker one cycle after its grant, from a
+  // register, so the arbiter's priority logic does not reach the tracker.
+  // Read data follows the address slice, so it never arrives before then.
   for (genvar i = 0; i < NUM_RD; i++) begin : g_track
     localparam int unsigned DEPTH = CAP[i];
 
     dma_rd_burst_t                         burst;
+    dma_rd_burst_t                         burst_r;
     logic          [$clog2(DEPTH + 1)-1:0] count;
 
     assign burst.last = cand_last[i];
     assign burst.side = cand_side[i];
+
+    always_ff @(posedge i_clk) begin
+      if (take[i]) begin
+        burst_r <= burst;
+      end
+    end
 
     vtnr_fifo #(
         .WIDTH($bits(dma_rd_burst_t)),
@@ -217,9 +227,9 @@ module vtnr_dma_rd
     ) u_track (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(take[i]),
+        .i_valid(take_r[i]),
         .o_ready(track_ready[i]),
-        .i_data (burst),
+        .i_data (burst_r),
         .o_valid(track_valid[i]),
         .i_ready(beat_hit[i] && i_rlast),
         .o_data (track_head[i]),
@@ -228,7 +238,8 @@ module vtnr_dma_rd
 
 `ifndef SYNTHESIS
     a_track_matches_pool :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) == 32'(pool_count[i]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(count) + 32'(take_r[i]) == 32'(pool_count[i]));
 `endif
   end
 
@@ -394,7 +405,7 @@ module vtnr_dma_rd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_valid[i] |-> model_busy[i] && o_rd_last == model_end[i]);
     a_track_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) take[i] |-> track_ready[i]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[i] |-> track_ready[i]);
     a_no_grant_while_stepping :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[i] |-> !take[i]);
   end
