@@ -136,19 +136,19 @@ post, which is the netlist of the layout (``doc/layout.rst``).
 Figure                             ``make synth``     ``make synth-reduced``
                                                       (earlier revision)
 ================================== ================== ======================
-Cells                              807,749            730,160
-Flip-flops                         172,195            153,409
+Cells                              804,977            730,160
+Flip-flops                         172,316            153,409
 Macros                             258                108
-Total area                         330,604 um2        174,715 um2
+Total area                         330,653 um2        174,715 um2
 Macro area                         215,058 um2        69,942 um2
-Flip-flop area                     50,214 um2         44,736 um2
-Other logic area                   65,331 um2         60,037 um2
-Estimated worst slack              +20 ps             +11 ps
-Unbuffered worst slack             -246.6 ps          -374.9 ps
-Unbuffered total negative slack    -50,389 ps         -331,468 ps
-Unbuffered failing endpoints       333                1,976
+Flip-flop area                     50,250 um2         44,736 um2
+Other logic area                   65,345 um2         60,037 um2
+Estimated worst slack              +5 ps              +11 ps
+Unbuffered worst slack             -182.1 ps          -374.9 ps
+Unbuffered total negative slack    -364 ps            -331,468 ps
+Unbuffered failing endpoints       3                  1,976
 Unbuffered failures at macro pins  0                  not read
-Wall time                          279 s (4 threads)  135 s (4 threads)
+Wall time                          516 s (3 threads)  135 s (4 threads)
 ================================== ================== ======================
 
 The failing paths of the earlier build, which ran through the warp's window
@@ -158,35 +158,37 @@ pin from a register, the cache compares tags only at post, and the band
 select takes two register stages.
 
 The table below gives the worst unbuffered path of each unit that fails in
-two runs of ``make synth`` on this RTL. The first run was made before the
-input stage registered its last-line flag and formed the next decimated line
-address a line ahead, which removed its path.
+three runs of ``make synth``. The first run was made before the input stage
+registered its last-line flag and formed the next decimated line address a
+line ahead, and the second before the DMA read side recorded a burst in its
+tracker from a register one cycle after the grant. The last run is the RTL of
+this build.
 
-===== ======= ================================ ================================== ========= ==========
-Run   Unit    Start point                      End point                          Endpoints Worst
-===== ======= ================================ ================================== ========= ==========
-First input   ``u_input.y_r``                  ``u_input.dec_addr_r``             7         -211.0 ps
-Last  dma     ``u_dma.u_rd.take_r[4]``         ``u_track.wr_ptr_r`` (requester 4) 333       -246.6 ps
-===== ======= ================================ ================================== ========= ==========
+====== ====== ================================ ================================== ========= ==========
+Run    Unit   Start point                      End point                          Endpoints Worst
+====== ====== ================================ ================================== ========= ==========
+First  input  ``u_input.y_r``                  ``u_input.dec_addr_r``             7         -211.0 ps
+Second dma    ``u_dma.u_rd.take_r[4]``         ``g_track[4].u_track`` write       333       -246.6 ps
+Last   dma    ``u_dma.u_rd.take_r[5]``         ``u_dma.u_rd.u_pool.shared_r``     3         -182.1 ps
+====== ====== ================================ ================================== ========= ==========
 
-The DMA path did not fail in the first run, and its logic did not change
-between the runs. It runs from the registered grant of the decimated band's
-requester through the read arbiter's request masking and round-robin
-priority into the write pointers of the burst trackers. In the netlist as
-written, seven of its gates are single-strength cells that drive 35 to 37
-loads each and take 210 to 280 ps apiece, which is the fan-out that layout
-buffers. The estimate of the same netlist meets the clock with 20 ps to
-spare. The earlier layout met setup on the same DMA logic with +79 ps at the
-slow corner (``doc/layout.rst``), but it was timed with global-route
-parasitics and on another netlist, so routed timing of this netlist is not
-known.
+The tracker path did not fail in the first run although its logic was the
+same, so the unbuffered results of one run do not bound those of another. The
+remaining path runs from the registered grant of the field band's requester
+through the read arbiter's request masking and round-robin priority into the
+shared count of the outstanding-read pool. In the netlist as written its gates
+include single-strength cells that drive 35 or more loads, which is the
+fan-out that layout buffers, and the estimate of the same netlist meets the
+clock with 5 ps to spare. The pool count cannot be updated a cycle later in
+the same way, because the next grant of another requester must already see
+it. Routed timing of this netlist is not known.
 
 5 Known Issues and Limits
 =========================
 
-* The unbuffered DMA path of section 4.1 fails by 246.6 ps at 333
-  endpoints. It is left to layout buffering, which the estimate meets by
-  20 ps, but no routed timing of this netlist exists.
+* The unbuffered DMA path of section 4.1 fails by 182.1 ps at 3 endpoints.
+  It is left to layout buffering, which the estimate meets by 5 ps, but no
+  routed timing of this netlist exists.
 * The unbuffered results differ between runs of the same RTL, as section 4.1
   shows, so a single run does not bound the worst path.
 * The reset reaches the valid and ready outputs and ``o_irq`` through a tree
