@@ -156,63 +156,49 @@ The rules below decide a bin where the sample is not a plain value.
 5 Results
 =========
 
-The figures below were measured by ``make coverage`` with two jobs, on the
-build without the estimators and the composer, with the model held at zero
-vectors, with the exclusions of return-only arms that
-section 3 has since replaced. Of the 175 tests listed then, 133 passed and
-wrote data, and the figures cover those tests only. The build with the
-estimators is measured by the same target in CI, and its figures were not
-read into this document.
+The figures below were measured by ``make coverage`` with six jobs on the
+build with the tile cache that allocates at post. Of the 208 tests run, 207
+wrote data. The one without data is ``top_motion_accuracy_b8``, which fails as
+its known issue, so its points are not counted.
 
 The table below gives the totals.
 
 =========== ================= ======= ========
 Figure      Points hit        Percent Target
 =========== ================= ======= ========
-Line        1413 / 1467       96.3    90
-Branch      2349 / 2372       99.0    90
-Covergroup  59 / 69 bins      85.5    Every bin
+Line        2757 / 2801       98.4    90
+Branch      4105 / 4162       98.6    90
+Covergroup  97 / 106 bins     91.5    Every bin
 =========== ================= ======= ========
 
 The table below lists the design units below 90%, as the tool reports them.
 
-========================== ====== =========== =========
-Design unit                Figure Points hit  Percent
-========================== ====== =========== =========
-``vtnr_cache_port`` (4)    Line   41-42 / 48  85.4-87.5
-``vtnr_cache_post`` (4)    Line   12 / 18     66.7
-``vtnr_pkg``               Line   5 / 6       83.3
-``vtnr_fifo`` (W=4, D=1)   Branch 10 / 12     83.3
-========================== ====== =========== =========
+=============================== ====== =========== =========
+Design unit                     Figure Points hit  Percent
+=============================== ====== =========== =========
+``vtnr_composer_front``         Line   141 / 168   83.9
+``vtnr_fifo`` (W=1f, D=6)       Line   16 / 18     88.9
+``vtnr_fifo`` (W=1f, D=6)       Branch 29 / 36     80.6
+``vtnr_fifo`` (W=4, D=1)        Branch 10 / 12     83.3
+``vtnr_cache_post`` (R=3)       Branch 32 / 36     88.9
+``vtnr_seq_sched``              Branch 19 / 24     79.2
+=============================== ====== =========== =========
 
-The number in parentheses is the count of parameter specializations, each
-reported as a unit of its own. The exclusions added after the run cover the
-zero-count points of ``clamp_pos`` and ``block_pixels`` that the run showed.
-The other missed points of these units were not examined.
-
-The table below lists the bins that no test hit.
-
-=================================================== ============================
-Bin                                                 Note
-=================================================== ============================
-``cg_flush`` scene cut                              Cannot be reached before the
-                                                    estimators are in the design
-``cg_hold`` no committed set                        Not reached by present tests
-``cg_read_error`` decimated band and field band,    Cannot be reached before the
-each with both responses                            estimators are in the design
-``cg_write_error`` decimated and field regions      Not reached by present tests
-=================================================== ============================
+The missed points of these units were not examined. The 9 bins that no test
+hit are all listed in ``dv/coverage/unhit_bins.txt`` with their reasons: a
+start of frame before the first commit with ENABLE set, read errors placed on
+the decimated and field regions of a reference slot, with both responses,
+and write errors on the decimated and field regions.
 
 6 Known Issues
 ==============
 
-* The figures of section 5 are those of the build without the estimators.
 * The bins listed in ``dv/coverage/unhit_bins.txt`` are reached by no test:
-  a start of frame before the first
-  commit with ENABLE set, read errors on the decimated and field bands, read
-  errors on reference 4, which the read-error tests reached before the
-  estimators were added but not in a partial coverage run of this build, and
-  write errors on the decimated and field regions.
+  a start of frame before the first commit with ENABLE set, read errors on
+  the decimated and field bands, and write errors on the decimated and field
+  regions.
+* The covergroups of the cache testbench are read by that testbench alone
+  and are not part of the figures above.
 * The slot bin of ``cg_hold`` counts every start of frame held with ENABLE
   high and a committed set once six frames have begun, so a hold for another
   reason in that state is counted as a busy slot.
