@@ -184,7 +184,9 @@ Design unit                     Figure Points hit  Percent
 ``vtnr_seq_sched``              Branch 19 / 24     79.2
 =============================== ====== =========== =========
 
-The missed points of these units were not examined. The 9 bins that no test
+The bins include the covergroups of the cache testbench (``cg_post``,
+``cg_read`` and ``cg_refill``), and every one of them was hit. The missed
+points of the units above were not examined. The 9 bins that no test
 hit are all listed in ``dv/coverage/unhit_bins.txt`` with their reasons: a
 start of frame before the first commit with ENABLE set, read errors placed on
 the decimated and field regions of a reference slot, with both responses,
@@ -197,8 +199,6 @@ and write errors on the decimated and field regions.
   a start of frame before the first commit with ENABLE set, read errors on
   the decimated and field bands, and write errors on the decimated and field
   regions.
-* The covergroups of the cache testbench are read by that testbench alone
-  and are not part of the figures above.
 * The slot bin of ``cg_hold`` counts every start of frame held with ENABLE
   high and a committed set once six frames have begun, so a hold for another
   reason in that state is counted as a busy slot.
