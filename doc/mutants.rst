@@ -184,70 +184,65 @@ row. A row whose text is gone is removed and replaced by ``draw.py --prune``.
 5 Results
 =========
 
-The table below gives the verdict of every row as last run. Rows m01 to m34
-were run by ``make mutants`` on the build without the estimators, where 28
-were killed and m09 and m25 survived and were waived. With the estimators in
-place, m09 and m25 were run again with ``run.py --only``, and so were the new
-rows m35 to m41 and every row whose test changed. Two rows drawn with
-``top_random_s11`` and ``seq_random_s31`` survived those tests, and their
-test was changed to the test of the fault's own case: m01 (warp output held
-while stalled) to ``top_w_hold`` and m22 (scene-cut decision recorded) to
-``seq_scene_cut``. m25 (SAD of reference index 1 taken for index 0) survived
-``top_random_s11`` with the estimators in place, so its waiver was removed and
-its test changed to ``top_scene_cut``, which kills it. m37 (last line of a
-16x16 block) survived ``fine_random_s1`` and is killed by
-``fine_budget_b16``. m36 was drawn on a register that only an assertion
-reads, which now stands under ``ifndef SYNTHESIS``, so its line is gone and
-m41 was drawn in its place.
+The table below gives the verdict of every row as last run. Every row but
+m47 was run by ``make mutants`` in a run of ``.ci/run`` on a clean clone of
+the build before its last RTL change, which records DMA read bursts from a
+register, and m42, which stood in place of m47, did not build there (an enum
+assigned all ones after the warp was split into two files). m47 was drawn in
+its place and run with ``run.py --only`` on the final RTL, and so were m25,
+m31 and m32 after their lines moved. With the rebuilt tile cache, rows m06,
+m07 and m14 found their unchanged text in the new cache files and were moved
+there, and m01 (a warp line), m09 (a post queue of the old cache) and m41 (a
+coarse line since split out) were gone and were replaced by m42, m43 and m44.
+The statistics unit joined with m45 and m46. The waiver of m09 left with its
+row, so no row is waived.
 
-=== ============ ======= =========== ================ =========================
-Id  Unit         Class   Operator    Test             Verdict
-=== ============ ======= =========== ================ =========================
-m01 warp         control logic_swap  top_w_hold       killed
-m02 input        control stuck_0     top_random_s11   killed
-m04 filter       control stuck_0     top_random_s11   killed
-m06 cache        control cond_invert cache_random_s1  killed
-m07 cache        control cond_invert cache_random_s1  killed
-m08 filter       control cond_invert top_random_s11   killed
-m09 cache        control index_step  cache_random_s1  survived, waived
-m10 fifo         control stuck_1     top_random_s11   killed
-m11 median       control index_step  median_seed2     killed
-m12 median       control const_step  median_seed2     killed
-m13 input        control cond_invert top_random_s11   killed
-m14 cache        control stuck_0     cache_random_s1  killed
-m16 dma          data    stuck_0     dma_random_s1    killed
-m17 fifo         data    stuck_1     top_random_s11   killed
-m18 emitter      data    stuck_0     top_random_s11   killed
-m19 emitter      data    stuck_0     top_random_s11   killed
-m20 regs         data    stuck_1     top_registers    killed
-m21 regs         data    stuck_1     top_registers    killed
-m22 seq          data    stuck_0     seq_scene_cut    killed
-m24 field_writer data    stuck_1     top_random_s11   killed
-m25 warp         data    index_step  top_scene_cut    killed
-m26 seq          data    stuck_1     seq_random_s31   killed
-m27 field_writer data    stuck_1     top_random_s11   killed
-m28 writeout     data    stuck_1     top_random_s11   killed
-m29 blend        data    const_step  top_random_s11   killed
-m30 confidence   data    stuck_1     top_random_s11   killed
-m31 input        control logic_swap  top_random_s11   killed
-m32 input        control stuck_0     top_random_s11   killed
-m33 fifo         control stuck_0     top_random_s11   killed
-m34 dma          data    stuck_0     dma_random_s1    killed
-m35 coarse       control cond_invert coarse_random_s1 killed
-m37 fine         control const_step  fine_budget_b16  killed
-m38 fine         data    stuck_0     fine_random_s1   killed
-m39 composer     control stuck_1     composer_basic8  killed
-m40 composer     data    stuck_1     composer_basic8  killed
-m41 coarse       data    logic_swap  coarse_random_s1 killed
-=== ============ ======= =========== ================ =========================
+=== ============ ======= =========== ================== ========
+Id  Unit         Class   Operator    Test               Verdict
+=== ============ ======= =========== ================== ========
+m02 input        control stuck_0     top_random_s11     killed
+m04 filter       control stuck_0     top_random_s11     killed
+m06 cache        control cond_invert cache_random_b8_s1 killed
+m07 cache        control cond_invert cache_random_b8_s1 killed
+m08 filter       control cond_invert top_random_s11     killed
+m10 fifo         control stuck_1     top_random_s11     killed
+m11 median       control index_step  median_seed2       killed
+m12 median       control const_step  median_seed2       killed
+m13 input        control cond_invert top_random_s11     killed
+m14 cache        control stuck_0     cache_random_b8_s1 killed
+m16 dma          data    stuck_0     dma_random_s1      killed
+m17 fifo         data    stuck_1     top_random_s11     killed
+m18 emitter      data    stuck_0     top_random_s11     killed
+m19 emitter      data    stuck_0     top_random_s11     killed
+m20 regs         data    stuck_1     top_registers      killed
+m21 regs         data    stuck_1     top_registers      killed
+m22 seq          data    stuck_0     seq_scene_cut      killed
+m24 field_writer data    stuck_1     top_random_s11     killed
+m25 warp         data    index_step  top_scene_cut      killed
+m26 seq          data    stuck_1     seq_random_s31     killed
+m27 field_writer data    stuck_1     top_random_s11     killed
+m28 writeout     data    stuck_1     top_random_s11     killed
+m29 blend        data    const_step  top_random_s11     killed
+m30 confidence   data    stuck_1     top_random_s11     killed
+m31 input        control logic_swap  top_random_s11     killed
+m32 input        control stuck_0     top_random_s11     killed
+m33 fifo         control stuck_0     top_random_s11     killed
+m34 dma          data    stuck_0     dma_random_s1      killed
+m35 coarse       control cond_invert coarse_random_s1   killed
+m37 fine         control const_step  fine_budget_b16    killed
+m38 fine         data    stuck_0     fine_random_s1     killed
+m39 composer     control stuck_1     composer_basic8    killed
+m40 composer     data    stuck_1     composer_basic8    killed
+m43 cache        control stuck_1     cache_random_b8_s1 killed
+m44 coarse       data    logic_swap  coarse_random_s1   killed
+m45 stats        control stuck_1     stats_s1           killed
+m46 stats        data    stuck_1     stats_s1           killed
+m47 warp         control cond_invert top_random_s11     killed
+=== ============ ======= =========== ================== ========
 
-The waiver of m09 holds with the estimators in place: the coarse estimator
-and the composer drop a post when their cache does not take it, so a fault
-that stops estimator posts changes refill timing only. Rows m03, m05, m15 and
-m23 left the table earlier because their lines were gone after design
-changes, and m31 to m34 were drawn in their place. The rows of the earlier
-units were not all run again after the estimators were added and after
-their files were edited, except through the CI run of ``make mutants``.
+Rows m01, m03, m05, m09, m15, m23, m36, m41 and m42 left the table because
+their lines were gone or their mutants did not build after design changes,
+and each was replaced by a new row of the same class.
 
 6 Known Issues
 ==============
@@ -262,5 +257,5 @@ their files were edited, except through the CI run of ``make mutants``.
   error response on one non-final beat, checked against the burst error
   report, would catch it.
 * No mutant has been checked for equivalence by a formal tool.
-* Stuck faults apply to almost every assignment, so they make up 19 of the
-  30 rows, and two of them (m15, m20) change only a reset value.
+* Stuck faults apply to almost every assignment, so they make up 25 of the
+  38 rows, and one of them (m20) changes only a reset value.
