@@ -109,9 +109,9 @@ composer_refine_prove   vtnr_composer_refine           k-induction, k 3  PASS   
 composer_refine_cover   vtnr_composer_refine           cover, depth 16   PASS   46
 seq_prove               vtnr_seq, 6 slots, 4 contexts  k-induction, k 2  PASS   151
 seq_cover               vtnr_seq, 6 slots, 4 contexts  cover, depth 24   PASS   61
-cache_slots_prove       vtnr_cache_slots, 8 tiles, 4   bounded, depth 12 PASS   288
+cache_slots_prove       vtnr_cache_slots, 8 tiles, 4   k-induction, k 1  PASS   178
                         handles
-cache_slots_cover       vtnr_cache_slots, 8 tiles, 4   cover, depth 12   PASS   76
+cache_slots_cover       vtnr_cache_slots, 8 tiles, 4   cover, depth 12   PASS   25
                         handles
 ======================= ============================== ================= ====== =======
 
@@ -363,25 +363,35 @@ walker's decision until the release unpins it.
 ================ ==============================================================
 Property         Claim
 ================ ==============================================================
-f_pin_count      each slot's pin count equals the number of live table entries
-                 that name it, an unpin in flight included
+f_pin_count      each slot's pin count equals the number of live handles whose
+                 entries name it, an unpin in flight included
+f_pin_once       no two live entries of one handle name the same slot
 f_pinned_tag     the tag of a slot that was pinned in the previous cycle has
                  not changed
 ================ ==============================================================
 
-Since the tiles of one window differ and the tags of a bank are unique, a
-handle names a slot at most once, so the pin count is the number of live
-handles that name the slot.
+Together, ``f_pin_count`` and ``f_pin_once`` give the pin count as the number
+of live table entries that name the slot. The wrapper counts by handle, which
+keeps the sum to four terms.
 
-This proof is bounded. It holds for the first 12 cycles after reset, which
-is enough for two overlapping walks and a release of small windows but not
-for a full table of 4 handles. The wrapper also holds induction helpers: the
-named entries of each handle lie between its release point and its walker
-point in raster order, the tags of occupied slots are unique within a bank,
-and the walker stages hold consecutive entries of their handle's window and
-frame slot. They pass the same bounded check, but with them the induction
-step at k = 4 did not finish within five minutes, so the unbounded proof is
-open.
+The proof is unbounded, by k-induction at k = 1. The helpers place the named
+entries of each handle between its release point and its walker point in
+raster order, keep the tags of occupied slots unique within a bank, hold the
+walker stages on consecutive entries of their handle's window and frame slot,
+and tie the ring pointers, the walked flags and the release walk to the
+handle counts at the ports. The slot matched by the decide stage must also be
+in use. The slot, window and index arrays are mapped to flops before the
+proof (``memory_map``), because with them as solver arrays the induction step
+did not finish within ten minutes. The two tile slot rows of the table were
+measured by ``make formal-cache_slots`` alone, and the prove task used 177 s
+of CPU.
+
+The base case covers the first cycle after reset only, so an error deeper in
+the state space fails the induction step and leaves the task undecided rather
+than giving a trace from reset. As a deliberate test bug, a copy of the RTL
+that takes two off a pin count at each unpin was run through a copy of the
+prove task outside the Makefile, and the induction step failed on
+``f_pin_count`` in 18 s. The copy is not kept.
 
 5 Input contracts
 =================
@@ -485,7 +495,8 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
   change flags free, takes write acknowledgements and read bursts as free
   inputs without the slot ring's contracts, and leaves the block scheduler
   out of its cone. Its pipeline events follow the contracts of section 5.
-* The tile slot proof is bounded to 12 cycles, as section 4.12 states.
+* The tile slot proof reports an error as a failed induction step, without a
+  trace from reset, as section 4.12 states. Its cover task runs 12 cycles.
 * The tile slot proof needs the allocation contract of section 5. The unit's
   own assertion ``a_alloc_idle`` asks only that no tile of the slot is pinned
   or pending. With that alone, a walker hit waiting in the decide stage on a

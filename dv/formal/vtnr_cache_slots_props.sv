@@ -161,33 +161,58 @@ module vtnr_cache_slots_props
     end
   end
 
-  // an unpin in flight still counts until it lands
-  logic [BANKS-1:0][BANK_SLOTS-1:0][PIN_W+3:0] named_count;
-  logic [BANKS-1:0][BANK_SLOTS-1:0]            pin_match;
-  logic [BANKS-1:0][BANK_SLOTS-1:0]            tag_kept;
-  tile_tag_t [BANKS-1:0][BANK_SLOTS-1:0]       last_tag_r;
-  logic [BANKS-1:0][BANK_SLOTS-1:0]            last_pinned_r;
+  // Pins are counted by handle. A handle names a slot from one entry at most,
+  // which f_pin_once checks, so this is also the count of named entries.
+  localparam int unsigned ENTRIES = WIN_ROWS * WIN_STRIPS;
+
+  logic      [BANKS-1:0][BANK_SLOTS-1:0][HANDLES-1:0] named_by;
+  logic      [BANKS-1:0][BANK_SLOTS-1:0][  PIN_W:0]   named_count;
+  logic      [BANKS-1:0][BANK_SLOTS-1:0]              pin_match;
+  logic      [HANDLES-1:0]                            named_once;
+  logic      [BANKS-1:0][BANK_SLOTS-1:0]              tag_kept;
+  tile_tag_t [BANKS-1:0][BANK_SLOTS-1:0]              last_tag_r;
+  logic      [BANKS-1:0][BANK_SLOTS-1:0]              last_pinned_r;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int i = 0; i < BANK_SLOTS; i++) begin
-        named_count[b][i] = '0;
+        named_by[b][i] = '0;
         for (int h = 0; h < HANDLES; h++) begin
           for (int r = 0; r < WIN_ROWS; r++) begin
             for (int s = 0; s < WIN_STRIPS; s++) begin
               if (named_r[h][r][s] && named_bank_r[h][r][s] == 1'(b) &&
                   named_index_r[h][r][s] == INDEX_W'(i)) begin
-                named_count[b][i] = named_count[b][i] + 1'b1;
+                named_by[b][i][h] = 1'b1;
               end
             end
           end
         end
-        if (u_slots.unpin_valid_r && u_slots.unpin_bank_r == 1'(b) &&
-            u_slots.unpin_index_r == INDEX_W'(i)) begin
-          named_count[b][i] = named_count[b][i] + 1'b1;
+
+        // an unpin in flight still counts until it lands
+        named_count[b][i] = (PIN_W + 1)'(u_slots.unpin_valid_r && u_slots.unpin_bank_r == 1'(b) &&
+                                         u_slots.unpin_index_r == INDEX_W'(i));
+        for (int h = 0; h < HANDLES; h++) begin
+          named_count[b][i] = named_count[b][i] + (PIN_W + 1)'(named_by[b][i][h]);
         end
-        pin_match[b][i] = ((PIN_W + 4)'(u_slots.pin_r[b][i]) == named_count[b][i]);
+        pin_match[b][i] = ((PIN_W + 1)'(u_slots.pin_r[b][i]) == named_count[b][i]);
         tag_kept[b][i]  = !last_pinned_r[b][i] || (u_slots.tag_r[b][i] == last_tag_r[b][i]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < HANDLES; h++) begin
+      named_once[h] = 1'b1;
+      for (int p = 0; p < ENTRIES; p++) begin
+        for (int q = p + 1; q < ENTRIES; q++) begin
+          if (named_r[h][p/WIN_STRIPS][p%WIN_STRIPS] && named_r[h][q/WIN_STRIPS][q%WIN_STRIPS] &&
+              named_bank_r[h][p/WIN_STRIPS][p%WIN_STRIPS] ==
+              named_bank_r[h][q/WIN_STRIPS][q%WIN_STRIPS] &&
+              named_index_r[h][p/WIN_STRIPS][p%WIN_STRIPS] ==
+              named_index_r[h][q/WIN_STRIPS][q%WIN_STRIPS]) begin
+            named_once[h] = 1'b0;
+          end
+        end
       end
     end
   end
@@ -277,6 +302,7 @@ module vtnr_cache_slots_props
   always_comb begin
     if (i_rst_n) begin
       f_pin_count : assert (&pin_match);
+      f_pin_once : assert (&named_once);
       f_pinned_tag : assert (&tag_kept);
     end
   end
@@ -534,12 +560,13 @@ module vtnr_cache_slots_props
            u_slots.walk_handle_r == u_slots.t2_handle_r);
     end
 
-    // the decide stage matches at most one slot, which holds its tag
+    // the decide stage matches at most one slot, which is in use and holds its tag
     t2_ok = 1'b1;
     if (u_slots.t2_valid_r) begin
       t2_ok = (u_slots.match_r & (u_slots.match_r - 1'b1)) == '0;
       for (int i = 0; i < BANK_SLOTS; i++) begin
-        if (u_slots.match_r[i] && u_slots.tag_r[u_slots.t2_bank][i] != u_slots.t2_tag_r) begin
+        if (u_slots.match_r[i] && (u_slots.tag_r[u_slots.t2_bank][i] != u_slots.t2_tag_r ||
+                                   u_slots.state_r[u_slots.t2_bank][i] == TILE_EMPTY)) begin
           t2_ok = 1'b0;
         end
         if (!u_slots.match_r[i] && u_slots.state_r[u_slots.t2_bank][i] != TILE_EMPTY &&
@@ -667,7 +694,11 @@ module vtnr_cache_slots_props
 
   a_pin_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &pin_match)
-  else fail($sformatf("pin counts differ from the named entries (%b)", pin_match));
+  else fail($sformatf("pin counts differ from the naming handles (%b)", pin_match));
+
+  a_pin_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &named_once)
+  else fail($sformatf("a handle names a slot from two entries (%b)", named_once));
 
   a_pinned_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &tag_kept)
