@@ -86,11 +86,10 @@ the order the rows were drawn.
 the table is never rewritten and only the shortfall of each class is drawn
 and appended under new ids. A row leaves the table only when its mutant does
 not build or its line is gone from the RTL, and the next draw replaces it with
-a line of the same class. ``run.py --check`` compares every row with the RTL
-without building. ``draw.py --prune`` moves a row whose unchanged text now
-stands on exactly one other line of its file, removes a row whose text is
-gone, and appends in the same call a replacement of the same unit and class
-drawn from another line.
+a line of the same class. ``draw.py --prune`` moves a row whose unchanged
+text now stands on exactly one other line of its file, removes a row whose
+text is gone, and appends in the same call a replacement of the same unit and
+class drawn from another line.
 
 The coarse estimator, the fine estimator (with ``vtnr_sad_array``) and the
 composer, and later the statistics unit, joined after the 30 lines were
@@ -140,15 +139,25 @@ every other unit                  ``top_random_s11`` (``dv/tests/top.list``)
 =========
 
 ``make mutants`` runs ``dv/mutants/run.py`` on every row whose unit is listed
-in ``dv/mutants/enabled.txt``. The test of each row is first built and run on
-the unchanged design. A test that fails there makes its rows fail as
-``baseline failed``, so a broken test is never counted as kills. For each
-mutant ``rtl/`` is copied to ``build/mutants/<id>/rtl``, the old text is
-checked on its line, the line is replaced, and the test bench is built by
-Verilator with the flags of ``dv/scripts/run_tests.py`` from a copy of its
-file list that points at the mutated copy. The mutants run in parallel, one
-per core. A run is stopped after ten times the baseline time, and never less
-than 60 s.
+in ``dv/mutants/enabled.txt``. Every testbench named by a row is first built
+once on the unchanged design, the one with the most rows with every job and
+the others beside it with one, and the test of each row is run there. A test
+that fails there makes its rows fail as ``baseline failed``, so a broken test
+is never counted as kills. For each mutant ``rtl/`` is copied to
+``build/mutants/<id>/rtl`` beside links to the other folders of the
+repository, so the file lists are read unchanged. The old text is checked on
+its line, the line is replaced, and the testbench is built by Verilator with
+the flags of ``dv/scripts/run_tests.py``. The mutants run in parallel, one per
+core, and those of the slowest testbench are started first. A run is stopped
+after ten times the baseline time, and never less than 60 s.
+
+Every build writes one object file per generated C++ file
+(``--output-groups 0``) through the compiler cache ``ccache``, which is kept
+in ``build/ccache``. A mutant build then compiles only the files whose text
+the fault changed, and the baseline fills the cache. A fault that changes the
+model's class layout (a signal that is optimized away, for example) changes
+the header included by every file, so such a mutant is compiled in full.
+``make mutants MUTANTS_CACHE=`` builds without the cache.
 
 Every mutant ends with one of the verdicts in the table below.
 
@@ -176,10 +185,11 @@ and ``results.tsv`` are written to ``build/mutants/``.
 
 A unit joins ``enabled.txt`` once its own tests pass in CI.
 
-A row holds the line number of its drawn line. ``draw.py --prune`` (or
-``run.py --relocate``) moves a row whose unchanged text now stands on exactly
-one other line of its file, so an edit above a drawn line does not remove the
-row. A row whose text is gone is removed and replaced by ``draw.py --prune``.
+A row holds the line number of its drawn line. ``draw.py --prune`` moves a
+row whose unchanged text now stands on exactly one other line of its file, so
+an edit above a drawn line does not remove the row. A row whose text is gone
+is removed and replaced by ``draw.py --prune``, and a row whose mutant does
+not build by ``run.py --prune``.
 
 5 Results
 =========

@@ -27,7 +27,8 @@ sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 import run_tests  # noqa: E402  same lists, flags and build as the test runner
 
 CONFIG = "dv/coverage/coverage.vlt"
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", CONFIG]
+# Ungrouped output spreads the largest bench over every job.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-groups", "0", CONFIG]
 TARGETS = {"line": 90.0, "branch": 90.0}
 
 SUMMARY_ROW = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
@@ -38,18 +39,24 @@ NAME_ROW = re.compile(r"^  (\S.*?)\s*$")
 # Build and run
 # =============================================================================
 
-# Benches are built one at a time with every job, and the tests run after
-# the last build, so that builds and tests never share the job budget.
+# Benches are built side by side, the one with the most tests with every job
+# and the others with one, as in the test runner. Tests start after the last
+# build, so that no test runs beside a build.
 def build_and_run(tests, build_dir, data_dir, log_dir, jobs, timeout):
     by_bench = collections.defaultdict(list)
     for test in tests:
         by_bench[(test[1], test[2])].append(test)
+    largest = max(by_bench, key=lambda bench: len(by_bench[bench]))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        builds = {bench: pool.submit(run_tests.build, *bench, build_dir,
+                                     jobs if bench == largest else 1, COVERAGE_FLAGS)
+                  for bench in sorted(by_bench, key=lambda bench: -len(by_bench[bench]))}
     outcomes = []
     failed_builds = []
     commands = []
 
-    for bench in sorted(by_bench, key=lambda bench: -len(by_bench[bench])):
-        ok, binary, log = run_tests.build(*bench, build_dir, jobs, COVERAGE_FLAGS)
+    for bench, build in builds.items():
+        ok, binary, log = build.result()
         if not ok:
             failed_builds.append(bench)
             print(f"BUILD FAILED {bench[1]} ({bench[0]}), see {log.relative_to(ROOT)}")

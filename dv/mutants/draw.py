@@ -7,7 +7,6 @@ import argparse
 import pathlib
 import random
 import re
-import signal
 import subprocess
 import sys
 
@@ -50,7 +49,7 @@ AFFIXES = set("i o r nxt q d".split())
 # Fault operators
 # =============================================================================
 
-# Each returns (start, end, replacement) of its first site in the text, or None.
+BASES = {"b": 2, "d": 10, "h": 16}
 
 def first_site(pattern, text, replace):
     for match in re.finditer(pattern, text):
@@ -68,7 +67,7 @@ def swap(a, b):
 def const_step(text, rng):
     def sized(m):
         width, base, digits = int(m.group(1)), m.group(2), m.group(3).replace("_", "")
-        value = step(int(digits, {"b": 2, "d": 10, "h": 16}[base]), rng) % (1 << width)
+        value = step(int(digits, BASES[base]), rng) % (1 << width)
         if base == "d":
             return f"{width}'d{value}"
         return f"{width}'{base}{value:0{len(digits)}{'b' if base == 'b' else 'x'}}"
@@ -104,11 +103,10 @@ def literal(text):
     if text in ("'0", "'1"):
         return -int(text[1])
     match = re.fullmatch(r"(\d+)'([bdh])([0-9a-fA-F_]+)", text)
-    if match:
-        width = int(match.group(1))
-        value = int(match.group(3).replace("_", ""), {"b": 2, "d": 10, "h": 16}[match.group(2)])
-        return -1 if value == (1 << width) - 1 and width > 1 else value
-    return int(text) if text.isdigit() else None
+    if not match:
+        return int(text) if text.isdigit() else None
+    width, value = int(match.group(1)), int(match.group(3).replace("_", ""), BASES[match.group(2)])
+    return -1 if value == (1 << width) - 1 and width > 1 else value
 
 def choose_fault(path, number, text, region, kind):
     """First operator that applies, in an order shuffled from the seed, file and line."""
@@ -155,7 +153,6 @@ SKIPPED = re.compile(
     r"|a_\w+\s*:|`)")
 
 def is_control(lhs, rhs):
-    """Handshake, state, counter, pointer or enable target, or a register counting itself."""
     name = re.sub(r"\[[^\]]*\]", "", lhs.strip()).replace(".", "_")
     parts = [p for p in name.lower().split("_") if p and p not in AFFIXES]
     parts += [p[:-1] for p in parts if len(p) > 3 and p.endswith("s")]
@@ -173,10 +170,8 @@ def closing_paren(text, start):
         depth += {"(": 1, ")": -1}.get(text[index], 0)
         if depth == 0:
             return index
-    return None
 
 def scan(path):
-    """Yields (line number, text, class, expression span, kind) of every candidate."""
     comment = header = function = False
     guard = depth = 0
     head_control = None
@@ -269,7 +264,6 @@ def candidates():
     return rows
 
 def shuffled(rows):
-    """Rows in the order of shuf with a fixed random source."""
     keys = {f"{r['file']}:{r['line']}": r for r in rows}
     result = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {SEED})"],
                             input="".join(k + "\n" for k in keys), capture_output=True,
@@ -280,7 +274,6 @@ def shuffled(rows):
     return [keys[k] for k in order]
 
 def pick(pool, held, klass, count, unit=None, unit_cap=UNIT_CAP, avoid=()):
-    """Takes count lines of a class in shuffled order, within the file and unit caps."""
     taken = {(r["file"], r["old"]) for r in [*held, *avoid]}
     drawn = []
     for row in shuffled([r for r in pool if r["class"] == klass and unit in (None, r["unit"])]):
@@ -341,7 +334,6 @@ def located(row):
     return hits[0] if len(hits) == 1 else None
 
 def edit_table(moved=None, removed=(), added=()):
-    """Moves and removes rows in place and appends new ones under the next ids."""
     moved = moved or {}
     last = max((int(r["id"][1:]) for r in read_rows()), default=0)
     lines = TABLE.read_text().splitlines() if TABLE.exists() else \
@@ -374,19 +366,11 @@ def replace(removed, rows, pool=None):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants into the table.")
-    parser.add_argument("--list", action="store_true", help="print every candidate and stop")
     parser.add_argument("--units", default="", help="units that joined later, comma-separated")
     parser.add_argument("--prune", action="store_true",
                         help="move rows whose text moved, replace rows whose text is gone")
     args = parser.parse_args()
-    pool = candidates()
-    if args.list:
-        signal.signal(signal.SIGPIPE, signal.SIG_DFL)  # quiet under head
-        for row in pool:
-            print("\t".join(str(row[c]) for c in COLUMNS[1:]))
-        return
-
-    rows, moved, gone, drawn = read_rows(), {}, [], []
+    pool, rows, moved, gone, drawn = candidates(), read_rows(), {}, [], []
     if args.prune:
         for row in rows:
             line = located(row)
