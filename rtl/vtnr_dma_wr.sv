@@ -59,6 +59,7 @@ module vtnr_dma_wr
   logic         [NUM_WR-1:0]                  cand_last;
   dma_wr_side_t [NUM_WR-1:0]                  cand_side;
   logic         [NUM_WR-1:0]                  take;
+  logic         [NUM_WR-1:0]                  take_r;
 
   for (genvar i = 0; i < NUM_WR; i++) begin : g_split
     dma_wr_side_t req_side;
@@ -79,7 +80,7 @@ module vtnr_dma_wr
         .i_req_beats(i_req[i].beats),
         .i_req_side (req_side),
         .o_valid    (cand_valid[i]),
-        .i_take     (take[i]),
+        .i_take     (take_r[i]),
         .o_addr     (cand_addr[i]),
         .o_beats    (cand_beats[i]),
         .o_last     (cand_last[i]),
@@ -122,7 +123,7 @@ module vtnr_dma_wr
   ) u_arb (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_req     (cand_valid & allow),
+      .i_req     (cand_valid & ~take_r & allow),
       .i_take    (aw_in_ready),
       .o_valid   (grant_valid),
       .o_grant   (grant),
@@ -131,6 +132,17 @@ module vtnr_dma_wr
 
   assign issue = grant_valid && aw_in_ready;
   assign take  = issue ? grant : '0;
+
+  // As on the read side, a split steps one cycle after its grant and sits out
+  // of arbitration in that cycle, so the arbiter never drives the address
+  // adder of the split. The burst is recorded at the grant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      take_r <= take;
+    end
+  end
 
   // ===========================================================================
   // Address channel
@@ -407,6 +419,8 @@ module vtnr_dma_wr
   for (genvar i = 0; i < NUM_WR; i++) begin : g_assert
     a_track_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take[i] |-> track_ready[i]);
+    a_no_grant_while_stepping :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[i] |-> !take[i]);
   end
 
   a_aw_hold :
