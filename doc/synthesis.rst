@@ -129,72 +129,61 @@ of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many loads has no buffer tree and is sized for
 one load. Hold is not timed at this step. The table below gives the figures
 of the full build of this RTL, read from ``timing_summary.txt``, and of the
-reduced build of an earlier revision, before the tile cache that allocates at
-post, which is the netlist of the layout (``doc/layout.rst``).
+reduced build of the revision before the last change to the DMA pools and the
+write splitters, which is the netlist of the first layout run
+(``doc/layout.rst``).
 
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
-                                                      (earlier revision)
+                                                      (previous revision)
 ================================== ================== ======================
-Cells                              804,977            730,160
-Flip-flops                         172,316            153,409
+Cells                              808,712            796,192
+Flip-flops                         172,327            174,419
 Macros                             258                108
-Total area                         330,653 um2        174,715 um2
+Total area                         330,902 um2        184,743 um2
 Macro area                         215,058 um2        69,942 um2
-Flip-flop area                     50,250 um2         44,736 um2
-Other logic area                   65,345 um2         60,037 um2
-Estimated worst slack              +5 ps              +11 ps
-Unbuffered worst slack             -182.1 ps          -374.9 ps
-Unbuffered total negative slack    -364 ps            -331,468 ps
-Unbuffered failing endpoints       3                  1,976
-Unbuffered failures at macro pins  0                  not read
-Wall time                          516 s (3 threads)  135 s (4 threads)
+Flip-flop area                     50,253 um2         50,863 um2
+Other logic area                   65,591 um2         63,938 um2
+Estimated worst slack              +10 ps             +47 ps
+Unbuffered worst slack             +177.3 ps          -27.8 ps
+Unbuffered total negative slack    0 ps               -27.8 ps
+Unbuffered failing endpoints       0                  1
+Unbuffered failures at macro pins  0                  0
+Wall time                          1,204 s (2 threads) 638 s (2 threads)
 ================================== ================== ======================
 
-The failing paths of the earlier build, which ran through the warp's window
-address (-797.5 ps), the two-half lookup of the old cache (-465.8 ps) and the
-coarse band select (-116.1 ps), are gone. The warp now drives every window RAM
-pin from a register, the cache compares tags only at post, and the band
-select takes two register stages.
+The table below gives the worst unbuffered path of each unit that failed in
+the runs of ``make synth`` that led to this RTL, with the change that removed
+it.
 
-The table below gives the worst unbuffered path of each unit that fails in
-three runs of ``make synth``. The first run was made before the input stage
-registered its last-line flag and formed the next decimated line address a
-line ahead, and the second before the DMA read side recorded a burst in its
-tracker from a register one cycle after the grant. The last run is the RTL of
-this build.
+================================ ================================== ========= ========== =========================================
+Start point                      End point                          Endpoints Worst      Removed by
+================================ ================================== ========= ========== =========================================
+``u_input.y_r``                  ``u_input.dec_addr_r``             7         -211.0 ps  next decimated address formed a line ahead
+``u_dma.u_rd.take_r[4]``         ``g_track[4].u_track`` write       333       -246.6 ps  tracker written from a register
+``u_dma.u_rd.take_r[5]``         ``u_dma.u_rd.u_pool.shared_r``     3         -182.1 ps  pool moves precomputed, allow registered
+``u_dma.u_wr.g_split[1]``        ``u_dma.u_wr.g_split[1]``          5         -219.1 ps  write split steps a cycle after its grant
+``.u_split.busy_r``              ``.u_split.addr_r[34:30]``
+================================ ================================== ========= ========== =========================================
 
-====== ====== ================================ ================================== ========= ==========
-Run    Unit   Start point                      End point                          Endpoints Worst
-====== ====== ================================ ================================== ========= ==========
-First  input  ``u_input.y_r``                  ``u_input.dec_addr_r``             7         -211.0 ps
-Second dma    ``u_dma.u_rd.take_r[4]``         ``g_track[4].u_track`` write       333       -246.6 ps
-Last   dma    ``u_dma.u_rd.take_r[5]``         ``u_dma.u_rd.u_pool.shared_r``     3         -182.1 ps
-====== ====== ================================ ================================== ========= ==========
-
-The tracker path did not fail in the first run although its logic was the
-same, so the unbuffered results of one run do not bound those of another. The
-remaining path runs from the registered grant of the field band's requester
-through the read arbiter's request masking and round-robin priority into the
-shared count of the outstanding-read pool. In the netlist as written its gates
-include single-strength cells that drive 35 or more loads, which is the
-fan-out that layout buffers, and the estimate of the same netlist meets the
-clock with 5 ps to spare. The pool count cannot be updated a cycle later in
-the same way, because the next grant of another requester must already see
-it. Routed timing of this netlist is not known.
+The outstanding-read and outstanding-write pools form every count, shared
+count and allow flag that the next grant can lead to from their registers, so
+the grant only selects among them, and the allow flags that mask the
+arbiters' requests come from flip-flops. The write engine now steps a split to
+its next burst one cycle after the grant, as the read engine does, which takes
+the split's address adder off the arbiter's path. The write path did not fail
+in the runs before the pool change although its logic was the same, so the
+unbuffered results of one run do not bound those of another.
 
 5 Known Issues and Limits
 =========================
 
-* The unbuffered DMA path of section 4.1 fails by 182.1 ps at 3 endpoints.
-  It is left to layout buffering, which the estimate meets by 5 ps, but no
-  routed timing of this netlist exists.
 * The unbuffered results differ between runs of the same RTL, as section 4.1
   shows, so a single run does not bound the worst path.
 * The reset reaches the valid and ready outputs and ``o_irq`` through a tree
   shared with other loads, and the estimate names a path from ``i_rst_n`` to
-  an AXI4 valid or ready output as its latest (``o_m_axi_awvalid`` in one
-  run, ``o_m_axi_rready`` in the other). A separate copy of the reset for the
+  a video or AXI4 valid or ready output as its latest (``o_s_axis_tready`` in the
+  last run, with 10 ps to spare). A separate copy of the reset for the
   output gates would give it room.
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
