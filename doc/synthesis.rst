@@ -149,12 +149,12 @@ Unbuffered worst slack             +177.3 ps          -27.8 ps
 Unbuffered total negative slack    0 ps               -27.8 ps
 Unbuffered failing endpoints       0                  1
 Unbuffered failures at macro pins  0                  0
-Wall time                          1,204 s (2 threads) 638 s (2 threads)
+Wall time                          1,204 s            638 s
 ================================== ================== ======================
 
-The table below gives the worst unbuffered path of each unit that failed in
-the runs of ``make synth`` that led to this RTL, with the change that removed
-it.
+Both runs used 2 threads. The table below gives the worst unbuffered path
+of each unit that failed in the runs of ``make synth`` that led to this RTL,
+with the change that removed it.
 
 ================================ ================================== ========= ========== =========================================
 Start point                      End point                          Endpoints Worst      Removed by
