@@ -88,7 +88,8 @@ class vtnr_model;
     IN_IDLE,
     IN_LINE,
     IN_TAIL,
-    IN_AFTER
+    IN_AFTER,
+    IN_HELD
   } input_state_e;
 
   // ===========================================================================
@@ -129,6 +130,8 @@ class vtnr_model;
   protected int unsigned     pixel_x;
   protected int unsigned     depth_mask;
   protected vtnr_model_frame done_q            [        $];
+  protected int unsigned     held_data;
+  protected bit              held_last;
 
   // ===========================================================================
   // Read state of the frame being filtered
@@ -237,6 +240,15 @@ class vtnr_model;
   endfunction
 
   function void push_beat(shortint unsigned data, bit user, bit last);
+    // the held frame has begun by the time the block takes another beat
+    if (in_state == IN_HELD) begin
+      start_held_frame();
+      if (in_state == IN_HELD) begin
+        note_unexpected("beat while a TUSER beat waits for a committed set");
+        return;
+      end
+    end
+
     case (in_state)
       IN_IDLE, IN_AFTER: begin
         if (user) begin
@@ -251,11 +263,13 @@ class vtnr_model;
       end
 
       IN_LINE: begin
-        // TUSER inside an incomplete line fills the frame and starts the next
+        // TUSER before the last pixel fills the frame, and the beat is held
         if (user) begin
           cur.malformed = 1'b1;
           close_frame();
-          start_frame(data, last);
+          held_data = data;
+          held_last = last;
+          in_state  = IN_HELD;
         end else begin
           store_pixel(data);
           if (last) begin
@@ -281,6 +295,17 @@ class vtnr_model;
   function void end_of_input();
     if (cur != null && !cur_done && in_state == IN_TAIL && line_y == cur.cfg.height - 1)
       close_frame();
+    if (in_state == IN_HELD && enable && (committed != null || commit_req)) start_held_frame();
+  endfunction
+
+  // The block takes the start-of-frame steps for a held TUSER beat once it has
+  // filled the cut frame, and no port shows that cycle. The model takes them
+  // when this is called, or else just before the next accepted beat or at the
+  // end of input, so a register write made between the block's steps and that
+  // point is wrongly counted as made before them.
+  function void start_held_frame();
+    if (in_state != IN_HELD) return;
+    start_frame(shortint'(held_data), held_last, 1'b1);
   endfunction
 
   function bit pop_frame(output vtnr_model_frame f);
@@ -428,13 +453,15 @@ class vtnr_model;
   // Start of frame
   // ===========================================================================
 
-  protected function void start_frame(shortint unsigned data, bit last);
+  // A held beat does not check ENABLE, because ENABLE can be cleared again
+  // between the block's steps and the next beat.
+  protected function void start_frame(shortint unsigned data, bit last, bit held = 1'b0);
     vtnr_model_frame f;
     bit              config_err;
     bit              flush;
     int unsigned     list_length;
 
-    if (!enable) note_unexpected("start of frame while ENABLE is low");
+    if (!enable && !held) note_unexpected("start of frame while ENABLE is low");
 
     // commit check
     config_err = 1'b0;
@@ -445,7 +472,9 @@ class vtnr_model;
       commit_req = 1'b0;
     end
 
+    // a held beat keeps waiting for a commit that passes
     if (committed == null) begin
+      if (held) return;
       note_unexpected("start of frame without a committed set");
       in_state = IN_IDLE;
       return;

@@ -227,6 +227,117 @@ task automatic test_tuser_in_tail();
 endtask
 
 // ===========================================================================
+// COMMIT written while an early TUSER beat is held
+// ===========================================================================
+
+// Another set for the held frame. Size, block size and slot bases stay, and
+// the depth changes, so the masked pixels show which set a frame took.
+function automatic vtnr_tb_cfg hold_set(vtnr_tb_cfg from);
+  vtnr_tb_cfg other = from.copy();
+  other.depth_code = (from.depth_code + $urandom_range(1, 3)) % 4;
+  other.weight     = $urandom_range(0, 256);
+  other.excl_mult  = $urandom_range(0, 255);
+  other.hist_depth = $urandom_range(1, 5);
+  return other;
+endfunction
+
+// The first `lines` lines of a frame and `extra` pixels of the next one,
+// without TLAST on the last of them.
+function automatic beat_queue_t cut_frame(vtnr_scene from, int lines, int extra);
+  pix_array_t  pix = from.next_frame();
+  int          where;
+  beat_queue_t normal = vtnr_scene::build(pix, from.width, from.height, SHAPE_NORMAL, where);
+  beat_queue_t beats;
+  for (int i = 0; i < lines * int'(from.width) + extra; i++) beats.push_back(normal[i]);
+  return beats;
+endfunction
+
+// Waits for the next accepted beat with TUSER.
+task automatic wait_tuser_accepted();
+  forever begin
+    @(posedge clk);
+    if (s_if.tvalid === 1'b1 && s_if.tready === 1'b1 && s_if.tuser === 1'b1) break;
+  end
+endtask
+
+// Two frames are cut short by the next frame's TUSER beat, which the block
+// holds while it fills the cut frame. A new set is committed during each
+// hold, first with ENABLE low so that the held beat waits for it, then with
+// ENABLE high in the cycles right after the beat is taken, while most of the
+// cut frame is still to be filled. Each held frame must take the new set.
+task automatic test_commit_during_hold();
+  vtnr_tb_cfg  second;
+  vtnr_tb_cfg  third;
+  beat_queue_t cut;
+  beat_queue_t first;
+  beat_queue_t rest;
+  int unsigned head;
+  int unsigned frame_pixels;
+  int unsigned lines;
+
+  reset_block(10);
+  cfg   = small_set();
+  scene = new_scene(cfg, SCENE_SMOOTH);
+  random_memory();
+  source.gap_percent = 10;
+  sink.ready_percent = 90;
+  status_must_set[EV_LENGTH_ERR] = 1'b1;
+  frame_pixels = cfg.width * cfg.height;
+  commit_set(cfg);
+  send_frames(scene, 2);
+
+  // held with ENABLE low, which is cleared after the cut frame has begun
+  second = hold_set(cfg);
+  lines  = $urandom_range(1, cfg.height - 1);
+  cut    = cut_frame(scene, lines, $urandom_range(0, cfg.width - 1));
+  head   = 1 + $urandom_range(0, cut.size() / 2);
+  foreach (cut[i]) begin
+    if (i < int'(head)) first.push_back(cut[i]);
+    else rest.push_back(cut[i]);
+  end
+  source.push(first);
+  wait_source_idle();
+  apb.write(REG_CTRL, 32'h0);
+  source.push(rest);
+  void'(send_frame(scene));
+  vtnr_tb_log::info($sformatf("frame 2 cut after %0d beats, ENABLE low", cut.size()));
+  for (int unsigned waited = 0; waited < 200000; waited++) begin
+    if (sink.pixels_out >= 3 * frame_pixels) break;
+    @(posedge clk);
+  end
+  repeat (500) @(posedge clk);
+  if (sink.pixels_out != 3 * frame_pixels)
+    vtnr_tb_log::error($sformatf("%0d pixels sent before the held frame, %0d expected",
+                                 sink.pixels_out, 3 * frame_pixels));
+
+  program_set(second);
+  apb.write(REG_CTRL, CTRL_COMMIT);
+  vtnr_tb_log::info($sformatf("commit during the hold %s", second.describe()));
+  apb.check(REG_STATE, {16'd3, 16'h0003}, 32'hFFFF_0007, "STATE with the held beat waiting");
+  apb.write(REG_CTRL, CTRL_ENABLE);
+  wait_queued_below(frame_pixels - 2);
+  apb.check(REG_STATE, {16'd4, 16'h0001}, 32'hFFFF_0007, "STATE after the held frame began");
+  scene = new_scene(second, SCENE_SMOOTH);
+  send_frames(scene, 2);
+
+  // held with ENABLE high, commit written as the beat is taken
+  third = hold_set(second);
+  wait_source_idle();
+  program_set(third);
+  lines = $urandom_range(1, cfg.height / 4);
+  cut   = cut_frame(scene, lines, $urandom_range(0, cfg.width - 1));
+  source.push(cut);
+  void'(send_frame(scene));
+  vtnr_tb_log::info($sformatf("frame 6 cut after %0d beats, ENABLE high", cut.size()));
+  wait_tuser_accepted();
+  wait_tuser_accepted();
+  apb.write(REG_CTRL, CTRL_ENABLE | CTRL_COMMIT);
+  vtnr_tb_log::info($sformatf("commit during the hold %s", third.describe()));
+  scene = new_scene(third, SCENE_SMOOTH);
+  send_frames(scene, 2);
+endtask
+
+// ===========================================================================
 // Selection
 // ===========================================================================
 
@@ -238,6 +349,7 @@ task automatic run_input_test(string name, output bit known);
     "input_inflight_b8":        test_inflight_limit(1'b0);
     "input_enable_early_tuser": test_enable_early_tuser();
     "input_tuser_in_tail":      test_tuser_in_tail();
+    "commit_during_hold":       test_commit_during_hold();
     default:                    known = 1'b0;
   endcase
 endtask
