@@ -1462,6 +1462,8 @@ task automatic run_test(string name);
       if (known) return;
       run_review_test(name, known);
       if (known) return;
+      run_motion_random_test(name, known);
+      if (known) return;
       vtnr_tb_log::error($sformatf("unknown test %s", name));
       $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
       $fatal(1, "unknown test");

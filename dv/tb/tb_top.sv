@@ -216,6 +216,7 @@ module tb_top;
   `include "tb_tests_review.svh"
   `include "tb_unit_waits.svh"
   `include "tb_coverage.svh"
+  `include "tb_tests_motion_random.svh"
 
   // ===========================================================================
   // Test selection
