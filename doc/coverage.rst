@@ -42,8 +42,8 @@ neither simulated nor measured, and the RAM models take its place.
 
 ``make coverage`` writes everything into ``$(BUILD)/coverage`` and uses
 ``COVERAGE_JOBS`` parallel jobs (``JOBS`` by default). The benches are built
-one at a time with every job, and the tests run once the last build has
-ended. Extra plusargs for every test can be given in
+side by side, the one with the most tests with every job and the others with
+one each, and the tests run once the last build has ended. Extra plusargs for every test can be given in
 ``COVERAGE_PLUSARGS``, and none are given by default.
 
 The table below lists the outputs.

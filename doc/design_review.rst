@@ -195,6 +195,6 @@ only the requirements and the plan, and row 28 is replaced by row 32.
    its pick with a divide and a modulo on a             candidate grid directly.
    signal.
 36 The mutant drawer and runner and the model  minor    The three scripts are rewritten in ``make mutants``, ``make test``
-   check held 1,886 lines of Python.                    1,249 lines with the same output
+   check held 1,886 lines of Python.                    1,080 lines with the same output
                                                         on the same inputs.
 == =========================================== ======== ================================== ==================================
