@@ -13,7 +13,8 @@ the tests or runs that cover it. The tests are named as in ``dv/tests/*.list``
 and run in ``make test``. A row whose cover depends on a unit that is not yet
 built says so. The third table gives the cases found in a release reading of
 the zero-vector build and those worked through the motion chain, and the
-fourth the review of the tile cache that allocates at post.
+fourth the review of the tile cache that allocates at post and the cases
+found by random runs with motion and failing reads.
 
 The table below lists the findings of the first review.
 
@@ -197,4 +198,12 @@ only the requirements and the plan, and row 28 is replaced by row 32.
 36 The mutant drawer and runner and the model  minor    The three scripts are rewritten in ``make mutants``, ``make test``
    check held 1,886 lines of Python.                    1,080 lines with the same output
                                                         on the same inputs.
+37 A failed decimated read fails every line   major    Not changed yet. One decimated     ``top_motion_random_rderr_b8``,
+   of its burst, and the band groups lines              line per read request removes the  ``top_motion_random_rderr_b16``
+   into requests by its free ring room, so              grouping (README known issue 13).  (listed known issues)
+   the excluded block row depends on DRAM
+   timing.
+38 The model took a held start of frame at     minor    The model takes the steps after    ``top_commit_during_hold_s85``,
+   the TUSER handshake, so a COMMIT during              the cut frame is filled, before    ``top_commit_during_hold_s86``
+   the hold gave it the wrong register set.             the next accepted beat.
 == =========================================== ======== ================================== ==================================
