@@ -36,7 +36,12 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 # The macros have no layout of their own, only abstracts
 export GDS_ALLOW_EMPTY  = fake.*
 
-export MACRO_PLACE_HALO = 2 2
+# A fakeregfile_128x64 has 210 M4 pins at 0.144 um pitch on one 33.6 um edge,
+# between M4 supply wires that run out to that edge. With halos of 2 um and
+# 5 um its neighbours came within 0.6 um to 5.7 um of it, and the router left
+# several hundred violations along those pin edges each time. The halo of the
+# platform, 10 um, is kept.
+export MACRO_PLACE_HALO = 10 10
 
 # =============================================================================
 # Floorplan and placement
@@ -46,18 +51,21 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.55
 
-# The 837 port bits packed at the default pin pitch left about 1,100 router
-# violations on M4 and M5 along the bottom edge. Pins are kept 1 um apart and
-# the core is held 10 um inside the die so that the port buffers have room.
-export CORE_MARGIN       = 10
-export PLACE_PINS_ARGS   = -min_distance 1
+# Pins are kept 1 um apart and the core 10 um inside the die, so that the 837
+# port bits and their buffers have room. layout/pins.tcl keeps pins off the
+# edge segments that face a macro.
+export CORE_MARGIN          = 10
+export PLACE_PINS_ARGS      = -min_distance 1
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_DIR)/pins.tcl
 
 # =============================================================================
 # Timing repair
 # =============================================================================
 
-export HOLD_SLACK_MARGIN  = 0
-export SETUP_SLACK_MARGIN = 0
+# Repair aims a little above zero, because it works on parasitics estimated
+# from the global route and the slacks are judged after extraction.
+export HOLD_SLACK_MARGIN  = 5
+export SETUP_SLACK_MARGIN = 20
 
 # Worst paths of each corner, written beside the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corners.tcl

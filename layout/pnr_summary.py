@@ -4,7 +4,9 @@
 # =============================================================================
 """Print the routed figures of doc/layout.rst from the reports of make pnr.
 
-Exits 1 when a report or a figure is missing or a line cannot be read.
+Exits 1 when a report or a figure is missing, a line cannot be read, the
+final timing was not taken from extracted parasitics, or a target is missed
+(a negative worst slack at either corner, or a router violation).
 """
 
 import json
@@ -41,6 +43,11 @@ FINISH_KEYS = {
     "hold_violations": "finish__timing__drv__hold_violation_count",
 }
 ROUTE_DRC_KEY = "detailedroute__route__drc_errors"
+HOLD_BUFFER_KEYS = {
+    "hold_buffers_cts": ("4_1_cts.json", "cts__design__instance__count__hold_buffer"),
+    "hold_buffers_global_route": ("5_1_grt.json", "globalroute__design__instance__count__hold_buffer"),
+}
+ESTIMATE_LINE = "Falling back to global route-based estimates"
 
 
 def fail(message):
@@ -97,6 +104,18 @@ def main():
     finish = read_metrics(finish_path)
     values = {name: figure(finish, key, finish_path) for name, key in FINISH_KEYS.items()}
 
+    # Hold buffers added by the repair after the clock tree and after global route
+    for name, (file_name, key) in HOLD_BUFFER_KEYS.items():
+        path = logs / file_name
+        values[name] = figure(read_metrics(path), key, path)
+
+    # The final timing must come from extracted parasitics
+    results = work / "results" / PLATFORM / DESIGN / VARIANT
+    read_text(results / "6_final.spef")
+    report_log = logs / "6_report.log"
+    if ESTIMATE_LINE in read_text(report_log):
+        fail(f"{report_log}: the final timing used parasitics estimated from the global route")
+
     # Router violations, as counted by the router and as listed
     route_path = logs / "5_2_route.json"
     drc_metric = figure(read_metrics(route_path), ROUTE_DRC_KEY, route_path)
@@ -134,6 +153,16 @@ def main():
         for slack, start, end in paths[:PATH_COUNT]:
             if slack < 0:
                 print(f"{check:<6} {corner:<6} {slack:>9.2f}  {start} -> {end}")
+
+    # Targets
+    missed = [f"{check} worst slack at {corner} is {paths[0][0]:.2f} ps"
+              for (check, corner), paths in worst.items() if paths[0][0] < 0]
+    if drc_metric != 0:
+        missed.append(f"the router left {drc_metric} violations")
+    for reason in missed:
+        print(f"pnr_summary: target missed, {reason}", file=sys.stderr)
+    if missed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
