@@ -9,6 +9,12 @@ PNR_NETLIST ?= $(SYN_DIR)/reduced/vtnr_top.v
 PNR_CORES   ?= 4
 PNR_LOG     = $(PNR_DIR)/flow.log
 
+# PNR_RESUME=1 continues a run that stopped, from its last finished stage. The
+# flow remakes every stage from the netlist copy unless that copy is held old.
+PNR_RESUME       ?= 0
+PNR_RESULTS      = $(abspath $(PNR_DIR))/results/asap7/vtnr_top/base
+PNR_KEEP_NETLIST = $(if $(filter 1,$(PNR_RESUME)),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
+
 PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/layout/config.mk \
                 LAYOUT_DIR=$(CURDIR)/layout \
                 NETLIST=$(abspath $(PNR_NETLIST)) \
@@ -21,9 +27,10 @@ define PNR_CMD
 	@command -v laypnr > /dev/null || { echo "pnr: laypnr is not on PATH"; exit 1; }
 	@test -s $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth-reduced"; exit 1; }
 	@mkdir -p $(PNR_DIR)
+	@if [ "$(PNR_RESUME)" != 1 ]; then rm -f $(PNR_LOG); fi
 	@echo "pnr: laypnr on $(PNR_CORES) cores, netlist $(PNR_NETLIST), log in $(PNR_LOG)"
 	@start=$$(date +%s); \
-	  $(MAKE) -C $(PNR_DIR) -f $$FLOW_HOME/Makefile $(PNR_FLOW_VARS) finish > $(PNR_LOG) 2>&1; \
+	  $(MAKE) -C $(PNR_DIR) -f $$FLOW_HOME/Makefile $(PNR_FLOW_VARS) $(PNR_KEEP_NETLIST) finish >> $(PNR_LOG) 2>&1; \
 	  status=$$?; \
 	  echo "pnr: wall time $$(( $$(date +%s) - start )) s" | tee -a $(PNR_LOG); \
 	  if [ $$status -ne 0 ]; then tail -30 $(PNR_LOG); echo "pnr: the flow exited $$status"; exit 1; fi
