@@ -7,6 +7,8 @@
 # rtl/vtnr.f swapped for the packages, the RAM models, the macro views on
 # them, the netlist and the ASAP7 cell models. The testbench and the RTL
 # packages and models are read from SOURCE_ROOT, where the runs start.
+# VTNR_GATE_LEVEL is defined so that the testbench can leave out monitors that
+# read nets inside the RTL units, which the flat netlist does not have.
 GATE_DIR     = $(BUILD)/gate
 GATE_NETLIST ?= $(SYN_DIR)/reduced/vtnr_top.v
 GATE_TESTS   ?= top_motion_accuracy_b16 top_random_s11 top_motion_read_error_b16
@@ -22,7 +24,7 @@ define GATE_CMD
 	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make synth-reduced"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@grep -q '^-f rtl/vtnr.f$$' $(GATE_ROOT)/dv/tb/tb.f || { echo "gate: dv/tb/tb.f no longer reads rtl/vtnr.f"; exit 1; }
-	@{ printf '+define+%s\n' $(DEFINES_reduced); \
+	@{ printf '+define+%s\n' $(DEFINES_reduced) VTNR_GATE_LEVEL; \
 	   grep '_pkg\.sv$$' $(GATE_ROOT)/rtl/vtnr.f; \
 	   echo rtl/vtnr_ram_sp_model.sv; \
 	   echo rtl/vtnr_ram_1r1w_model.sv; \
