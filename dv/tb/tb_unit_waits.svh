@@ -44,6 +44,9 @@ function automatic void reset_unit_waits();
   unit_cycles = 0;
 endfunction
 
+// The gate-level netlist has no nets between the units, so its runs count
+// no waits.
+`ifndef VTNR_GATE_LEVEL
 always @(posedge clk) begin
   if (rst_n !== 1'b1) begin
     foreach (est_open[k]) begin
@@ -141,6 +144,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 // One line per unit over the measured frame periods, or over the whole run
 // when fewer frames came out.
