@@ -50,15 +50,11 @@ module vtnr_coarse_band
 
   localparam int unsigned DEPTH = DEC_BAND_ROWS * LINE_BEATS;
   localparam int unsigned LINE_W = DEC_W + 1;
-  localparam int unsigned COUNT_W = BAND_W + 1;
   localparam int unsigned POS_W = BAND_W + 1;  // ring position and a wrap bit
   localparam int unsigned MAX_REQ = 256;
-  localparam int unsigned PAGE_BEAT_W = PAGE_BITS - $clog2(BEAT_BYTES);
-  localparam int unsigned BURST_W = $clog2(MAX_BURST_BEATS);
   localparam int unsigned FRAMES = 2;
 
   typedef logic [POS_W-1:0] pos_t;
-  typedef logic [COUNT_W-1:0] count_t;
 
   // one frame of the band
   typedef struct packed {
@@ -69,20 +65,7 @@ module vtnr_coarse_band
     logic [DEC_W-1:0]      height;
     logic [DEC_BEAT_W-1:0] stride;
     logic [ADDR_W-1:0]     addr;
-    count_t                lines_per_request;
   } band_frame_t;
-
-  // Lines per request are capped so that a request stays within 256 beats.
-  function automatic count_t lines_per_request(input logic [DEC_BEAT_W-1:0] stride);
-    count_t lines;
-    lines = COUNT_W'(1);
-    for (int count = 2; count <= DEC_BAND_ROWS; count++) begin
-      if (32'(count) * 32'(stride) <= MAX_REQ) begin
-        lines = COUNT_W'(count);
-      end
-    end
-    return lines;
-  endfunction
 
   // Slot numbers past NUM_SLOTS select nothing, so no read passes the end.
   function automatic logic [PAGE_W-1:0] base_of(input logic [NUM_SLOTS-1:0][PAGE_W-1:0] bases,
@@ -103,10 +86,6 @@ module vtnr_coarse_band
       if (slot == SLOT_W'(s)) rows = commits[s].dec_rows;
     end
     return rows;
-  endfunction
-
-  function automatic count_t saturate(input logic [LINE_W-1:0] lines);
-    return (lines > LINE_W'(DEC_BAND_ROWS)) ? COUNT_W'(DEC_BAND_ROWS) : COUNT_W'(lines);
   endfunction
 
   // ===========================================================================
@@ -200,14 +179,13 @@ module vtnr_coarse_band
   assign push = demand_push || follow_push;
 
   always_comb begin
-    push_frame.ctx               = look_ctx_r;
-    push_frame.slot              = look_r.slot;
-    push_frame.frame             = look_r.frame;
-    push_frame.block16           = look_r.block16;
-    push_frame.height            = look_r.height;
-    push_frame.stride            = look_r.stride;
-    push_frame.addr              = {look_r.slot_base + PAGE_W'(look_r.offset), PAGE_BITS'(0)};
-    push_frame.lines_per_request = lines_per_request(look_r.stride);
+    push_frame.ctx     = look_ctx_r;
+    push_frame.slot    = look_r.slot;
+    push_frame.frame   = look_r.frame;
+    push_frame.block16 = look_r.block16;
+    push_frame.height  = look_r.height;
+    push_frame.stride  = look_r.stride;
+    push_frame.addr    = {look_r.slot_base + PAGE_W'(look_r.offset), PAGE_BITS'(0)};
   end
 
   always_ff @(posedge i_clk) begin
@@ -239,16 +217,14 @@ module vtnr_coarse_band
   logic         [    ADDR_W-1:0] fetch_addr_r;
   pos_t                          fetch_pos_r;
   pos_t                          low_pos_r;
-  count_t                        room_r;
-  count_t                        height_left_r;
-  logic                          height_near_r;
-  count_t                        commit_left_r;
-  count_t                        fetch_count;
+  logic                          room_r;
+  logic                          more_r;
+  logic                          last_r;
+  logic                          committed_r;
   logic                          fetch_go;
   logic                          fetch_last;
   logic                          pipe_idle;
   logic                          plan_valid_r;
-  count_t                        plan_count_r;
   logic         [    BAND_W-1:0] plan_index_r;
   logic         [     CTX_W-1:0] plan_ctx_r;
   logic         [    SLOT_W-1:0] plan_slot_r;
@@ -288,7 +264,7 @@ module vtnr_coarse_band
       fetch_addr_r <= fetch_frame.addr;
     end else begin
       if (fetch_go) begin
-        fetch_line_r <= fetch_line_r + LINE_W'(fetch_count);
+        fetch_line_r <= fetch_line_r + 1'b1;
       end
       if (advance_r) begin
         fetch_addr_r <= fetch_addr_r + ADDR_W'({req_r.beats, 5'b0_0000});
@@ -301,24 +277,22 @@ module vtnr_coarse_band
   assign commit_lines = fetch_frame.block16 ? LINE_W'({dec_rows, 2'b00}) :
                                               LINE_W'({dec_rows, 1'b0});
 
+  // Every request is exactly one line. The DMA splits a request on its own,
+  // so a burst of a multi-line request would start wherever ring room or the
+  // commit counter cut the request before it, and the lines failed by one bad
+  // beat would then depend on timing.
+  //
   // The limits are registered. A request takes three cycles to issue, so
-  // each is up to date before the next request is sized.
+  // each is up to date before the next line is checked.
   always_ff @(posedge i_clk) begin
-    room_r        <= COUNT_W'(DEC_BAND_ROWS) - COUNT_W'(fetch_pos_r - low_pos_r);
-    height_left_r <= saturate(LINE_W'(fetch_frame.height) - fetch_line_r);
-    height_near_r <= (LINE_W'(fetch_frame.height) - fetch_line_r) <= LINE_W'(DEC_BAND_ROWS);
-    commit_left_r <= (commit_lines > fetch_line_r) ? saturate(commit_lines - fetch_line_r) : '0;
+    room_r      <= POS_W'(fetch_pos_r - low_pos_r) < POS_W'(DEC_BAND_ROWS);
+    more_r      <= fetch_line_r < LINE_W'(fetch_frame.height);
+    last_r      <= fetch_line_r + 1'b1 == LINE_W'(fetch_frame.height);
+    committed_r <= fetch_line_r < commit_lines;
   end
 
-  always_comb begin
-    fetch_count = fetch_frame.lines_per_request;
-    if (room_r < fetch_count) fetch_count = room_r;
-    if (height_left_r < fetch_count) fetch_count = height_left_r;
-    if (commit_left_r < fetch_count) fetch_count = commit_left_r;
-  end
-
-  assign fetch_go   = (fetch_state_r == FETCH_RUN) && pipe_idle && (fetch_count != '0);
-  assign fetch_last = height_near_r && (fetch_count == height_left_r);
+  assign fetch_go   = (fetch_state_r == FETCH_RUN) && pipe_idle && room_r && more_r && committed_r;
+  assign fetch_last = last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,7 +302,7 @@ module vtnr_coarse_band
       req_valid_r  <= 1'b0;
     end else begin
       if (fetch_go) begin
-        fetch_pos_r <= fetch_pos_r + POS_W'(fetch_count);
+        fetch_pos_r <= fetch_pos_r + 1'b1;
       end
       plan_valid_r <= fetch_go;
       advance_r    <= plan_valid_r;
@@ -342,7 +316,6 @@ module vtnr_coarse_band
 
   always_ff @(posedge i_clk) begin
     if (fetch_go) begin
-      plan_count_r  <= fetch_count;
       plan_index_r  <= fetch_pos_r[BAND_W-1:0];
       plan_ctx_r    <= fetch_frame.ctx;
       plan_slot_r   <= fetch_frame.slot;
@@ -351,7 +324,7 @@ module vtnr_coarse_band
     end
     if (plan_valid_r) begin
       req_r.addr  <= fetch_addr_r;
-      req_r.beats <= REQ_BEATS_W'(plan_count_r) * REQ_BEATS_W'(plan_stride_r);
+      req_r.beats <= REQ_BEATS_W'(plan_stride_r);
       req_r.ctx   <= plan_ctx_r;
       req_r.frame <= plan_frame_r;
       req_r.slot  <= plan_slot_r;
@@ -365,59 +338,41 @@ module vtnr_coarse_band
   // Beat receive
   // ===========================================================================
 
-  logic                   rx_at_r;
-  logic [ DEC_BEAT_W-1:0] rx_stride;
-  logic [      DEC_W-1:0] rx_height;
-  logic [     LINE_W-1:0] rx_line_r;
-  pos_t                   rx_pos_r;
-  logic [ DEC_BEAT_W-1:0] rx_beat_r;
-  logic [PAGE_BEAT_W-1:0] rx_page_beat_r;
-  logic [    BURST_W-1:0] burst_beat_r;
-  pos_t                   burst_pos_r;
-  logic                   burst_err_r;
-  logic                   line_end;
-  logic                   frame_end;
-  logic                   burst_end;
-  logic                   burst_failed;
-  logic [     LINE_W-1:0] rx_lines;
+  logic                  rx_at_r;
+  logic [DEC_BEAT_W-1:0] rx_stride;
+  logic [     DEC_W-1:0] rx_height;
+  logic [    LINE_W-1:0] rx_line_r;
+  pos_t                  rx_pos_r;
+  logic [DEC_BEAT_W-1:0] rx_beat_r;
+  logic                  line_err_r;
+  logic                  line_end;
+  logic                  line_failed;
+  logic                  frame_end;
+  logic [    LINE_W-1:0] rx_lines;
 
-  assign rx_stride    = frame_r[rx_at_r].stride;
-  assign rx_height    = frame_r[rx_at_r].height;
-  assign line_end     = (rx_beat_r == rx_stride - 1'b1);
-  assign rx_lines     = rx_line_r + LINE_W'(line_end);
-  assign frame_end    = line_end && (rx_lines == LINE_W'(rx_height));
-  assign burst_end    = i_rd_last || (&burst_beat_r) || (&rx_page_beat_r);
-  assign burst_failed = burst_err_r || i_rd_err;
+  assign rx_stride   = frame_r[rx_at_r].stride;
+  assign rx_height   = frame_r[rx_at_r].height;
+  assign line_end    = (rx_beat_r == rx_stride - 1'b1);
+  assign line_failed = line_err_r || i_rd_err;
+  assign rx_lines    = rx_line_r + LINE_W'(line_end);
+  assign frame_end   = line_end && (rx_lines == LINE_W'(rx_height));
 
-  // The decimated copy of a frame starts on a page, so the page offset of a
-  // beat restarts with every frame.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_at_r        <= 1'b0;
-      rx_line_r      <= '0;
-      rx_pos_r       <= '0;
-      rx_beat_r      <= '0;
-      rx_page_beat_r <= '0;
-      burst_beat_r   <= '0;
-      burst_pos_r    <= '0;
-      burst_err_r    <= 1'b0;
+      rx_at_r    <= 1'b0;
+      rx_line_r  <= '0;
+      rx_pos_r   <= '0;
+      rx_beat_r  <= '0;
+      line_err_r <= 1'b0;
     end else if (i_rd_valid) begin
-      rx_beat_r      <= line_end ? '0 : rx_beat_r + 1'b1;
-      rx_pos_r       <= rx_pos_r + POS_W'(line_end);
-      rx_page_beat_r <= frame_end ? '0 : rx_page_beat_r + 1'b1;
+      rx_beat_r  <= line_end ? '0 : rx_beat_r + 1'b1;
+      rx_pos_r   <= rx_pos_r + POS_W'(line_end);
+      line_err_r <= line_failed && !line_end;
       if (frame_end) begin
         rx_at_r   <= !rx_at_r;
         rx_line_r <= '0;
       end else begin
         rx_line_r <= rx_lines;
-      end
-      if (burst_end) begin
-        burst_beat_r <= '0;
-        burst_err_r  <= 1'b0;
-        burst_pos_r  <= rx_pos_r + POS_W'(line_end);
-      end else begin
-        burst_beat_r <= burst_beat_r + 1'b1;
-        burst_err_r  <= burst_failed;
       end
     end
   end
@@ -454,7 +409,7 @@ module vtnr_coarse_band
     end
   end
 
-  // Lines count as ready once the burst holding their last beat has ended.
+  // A line counts as ready with its last beat, which ends its last burst.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= '0;
@@ -462,7 +417,7 @@ module vtnr_coarse_band
       if (push) begin
         ready_r[push_at] <= '0;
       end
-      if (i_rd_valid && burst_end) begin
+      if (i_rd_valid && line_end) begin
         ready_r[rx_at_r] <= rx_lines;
       end
     end
@@ -477,28 +432,22 @@ module vtnr_coarse_band
   // Failed lines
   // ===========================================================================
 
-  // A failed burst fails every line it touches, which with short lines can be
-  // up to MAX_BURST_BEATS lines at once. Each ring line also keeps the
-  // context it was fetched for.
+  // The bursts of a line hold no beat of another line, so a failed beat
+  // fails exactly its own line. Each ring line also keeps the context it was
+  // fetched for.
   logic [DEC_BAND_ROWS-1:0]            failed_r;
   logic [DEC_BAND_ROWS-1:0][CTX_W-1:0] line_ctx_r;
   logic [DEC_BAND_ROWS-1:0]            mark;
   logic [DEC_BAND_ROWS-1:0]            clear;
-  pos_t                                burst_span;
-
-  assign burst_span = rx_pos_r - burst_pos_r;
 
   always_comb begin
-    logic [BAND_W-1:0] offset;
     mark  = '0;
     clear = '0;
     for (int index = 0; index < DEC_BAND_ROWS; index++) begin
-      offset = BAND_W'(index) - burst_pos_r[BAND_W-1:0];
-      if (i_rd_valid && burst_end && burst_failed && (POS_W'(offset) <= burst_span)) begin
+      if (i_rd_valid && line_end && line_failed && (rx_pos_r[BAND_W-1:0] == BAND_W'(index))) begin
         mark[index] = 1'b1;
       end
-      offset = BAND_W'(index) - plan_index_r;
-      if (plan_valid_r && (COUNT_W'(offset) < plan_count_r)) begin
+      if (plan_valid_r && (plan_index_r == BAND_W'(index))) begin
         clear[index] = 1'b1;
       end
     end
@@ -557,7 +506,10 @@ module vtnr_coarse_band
   ));
   a_req_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetch_go |-> fetch_line_r + LINE_W'(fetch_count) <= commit_lines);
+    fetch_go |-> fetch_line_r < commit_lines);
+  a_req_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_go |-> fetch_line_r < LINE_W'(fetch_frame.height));
   a_req_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid |-> (o_rd_req.beats != '0) && (o_rd_req.beats <= REQ_BEATS_W'(MAX_REQ)));
@@ -566,8 +518,8 @@ module vtnr_coarse_band
   a_beats_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> held_r[rx_at_r] && (rx_lead != '0) && (rx_lead <= POS_W'(DEC_BAND_ROWS)));
-  a_last_at_request_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && i_rd_last |-> line_end);
+  a_last_at_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_last == line_end);
   a_stop_received :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_stop |-> held_r[head_r] && (ready_r[head_r] == LINE_W'(frame_r[head_r].height)));
