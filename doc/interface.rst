@@ -690,7 +690,9 @@ Composer, index k  k         ``floor((p - 1) / 4)`` to ``floor((p + 1) / 4) + B`
 
 A decimated line or a block row of field entries is read as whole lines, so a
 failed burst anywhere in one fails the whole line for every block that uses
-it. A line or field row at or below ``fail_row`` of a failed slot is failed
+it. Every decimated line and every block row of field entries is read by
+requests of its own, so no burst holds samples of two of them, apart from the
+half beat that two field rows share. A line or field row at or below ``fail_row`` of a failed slot is failed
 likewise (section 6.5).
 
 The data of a failed burst is undefined. Results that can depend on it are

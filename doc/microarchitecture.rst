@@ -459,11 +459,10 @@ row above. A descriptor without a reference still waits for its groups, so
 the release order holds, and then passes with a zero vector.
 
 The band (``vtnr_coarse_band``) holds 16 decimated lines of frame t-1 in a
-1R1W RAM. It fetches whole lines in order, each request covering as many
-lines as ring room, the slot's commit counter and the 256-beat limit allow.
-It follows the DMA's split into bursts of at most 16 beats within 4 KB, so a
-failed burst fails every line it touches, and a line counts as present only
-when the burst holding its last beat has ended. Lines are placed at running
+1R1W RAM. It fetches whole lines in order, one request a line, once the line
+has ring room and its block row is committed. No burst then holds samples of
+two lines, so a failed beat fails exactly its own line whatever the DRAM
+timing, and a line counts as present with its last beat. Lines are placed at running
 ring positions, so a frame starts right after the previous frame's last line,
 and each ring line is tagged with the context it was fetched for. The band
 holds lines of up to two frames. Once the lines of one frame are requested,
