@@ -198,10 +198,10 @@ only the requirements and the plan, and row 28 is replaced by row 32.
 36 The mutant drawer and runner and the model  minor    The three scripts are rewritten in ``make mutants``, ``make test``
    check held 1,886 lines of Python.                    1,080 lines with the same output
                                                         on the same inputs.
-37 A failed decimated read fails every line    major    Not changed yet. One decimated     ``top_motion_random_rderr_b8``,
-   of its burst, and the band groups lines              line per read request removes the  ``top_motion_random_rderr_b16``
-   into requests by its free ring room, so              grouping (README known issue 13).  (listed known issues)
-   the excluded block row depends on DRAM
+37 A failed decimated read fails every line    major    The band reads one decimated line  ``top_motion_random_rderr_b8``,
+   of its burst, and the band groups lines              per request, so a failed beat      ``top_motion_random_rderr_b16``,
+   into requests by its free ring room, so              fails exactly its own line         ``top_timing_independence``
+   the excluded block row depends on DRAM               (specification 9.2).
    timing.
 38 The model took a held start of frame at     minor    The model takes the steps after    ``top_commit_during_hold_s85``,
    the TUSER handshake, so a COMMIT during              the cut frame is filled, before    ``top_commit_during_hold_s86``
