@@ -129,27 +129,27 @@ of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many loads has no buffer tree and is sized for
 one load. Hold is not timed at this step. The table below gives the figures
 of the full build of this RTL, read from ``timing_summary.txt``, and of the
-reduced build of the revision before the last change to the DMA pools and the
-write splitters, which is the netlist of the first layout run
-(``doc/layout.rst``).
+reduced build of the revision before the changes to the DMA pools, the write
+splitters and the decimated band, which is the netlist of the first layout
+run (``doc/layout.rst``).
 
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
                                                       (previous revision)
 ================================== ================== ======================
-Cells                              808,712            796,192
-Flip-flops                         172,327            174,419
+Cells                              805,714            796,192
+Flip-flops                         172,281            174,419
 Macros                             258                108
-Total area                         330,902 um2        184,743 um2
+Total area                         330,555 um2        184,743 um2
 Macro area                         215,058 um2        69,942 um2
-Flip-flop area                     50,253 um2         50,863 um2
-Other logic area                   65,591 um2         63,938 um2
-Estimated worst slack              +10 ps             +47 ps
-Unbuffered worst slack             +177.3 ps          -27.8 ps
+Flip-flop area                     50,240 um2         50,863 um2
+Other logic area                   65,258 um2         63,938 um2
+Estimated worst slack              +17 ps             +47 ps
+Unbuffered worst slack             +161.2 ps          -27.8 ps
 Unbuffered total negative slack    0 ps               -27.8 ps
 Unbuffered failing endpoints       0                  1
 Unbuffered failures at macro pins  0                  0
-Wall time                          1,204 s            638 s
+Wall time                          285 s              638 s
 ================================== ================== ======================
 
 Both runs used 2 threads. The table below gives the worst unbuffered path
@@ -181,10 +181,12 @@ unbuffered results of one run do not bound those of another.
 * The unbuffered results differ between runs of the same RTL, as section 4.1
   shows, so a single run does not bound the worst path.
 * The reset reaches the valid and ready outputs and ``o_irq`` through a tree
-  shared with other loads, and the estimate names a path from ``i_rst_n`` to
-  a video or AXI4 valid or ready output as its latest (``o_s_axis_tready`` in the
-  last run, with 10 ps to spare). A separate copy of the reset for the
-  output gates would give it room.
+  shared with other loads. In the runs before the last one the estimate
+  named a path from ``i_rst_n`` to a video or AXI4 valid or ready output as
+  its latest (10 ps to spare at ``o_s_axis_tready``). A separate copy of the
+  reset for the output gates would give it room. In the last run the latest
+  path is the fine search's operand select into its SAD array
+  (``u_fine.u_search.arr_fx_r`` to ``u_array.pair_s1_r``, 17 ps).
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.
