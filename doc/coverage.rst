@@ -156,18 +156,21 @@ The rules below decide a bin where the sample is not a plain value.
 5 Results
 =========
 
-The figures below were measured by ``make coverage`` with six jobs on the
-build with the tile cache that allocates at post. Of the 208 tests run, 207
-wrote data. The one without data is ``top_motion_accuracy_b8``, which fails as
-its known issue, so its points are not counted.
+The figures below were measured by ``make coverage`` with five jobs, in a run
+of ``.ci/run`` on a clean copy of this build before the decimated band was
+changed to read one line per request. Of the 216 tests run, 213 wrote data.
+The three without data are ``top_motion_accuracy_b8`` and
+``top_motion_random_rderr_b8`` and ``_b16``, which failed as known issues on
+that build, so their points are not counted. The two ``rderr`` tests pass on
+this build.
 
 The table below gives the totals.
 
 =========== ================= ======= ========
 Figure      Points hit        Percent Target
 =========== ================= ======= ========
-Line        2757 / 2801       98.4    90
-Branch      4105 / 4162       98.6    90
+Line        2849 / 2905       98.1    90
+Branch      4145 / 4202       98.6    90
 Covergroup  97 / 106 bins     91.5    Every bin
 =========== ================= ======= ========
 
