@@ -291,7 +291,7 @@ Module                    Cells     Result       Wall time  Peak memory
 ``vtnr_composer_refine``  232,951   no answer    4,784 s    2,966 MB
 ``vtnr_cache``            210,022   equivalent   183 s      2,004 MB
 ``vtnr_fine``             148,821   equivalent   2,059 s    2,222 MB
-``vtnr_input``            48,546    not ended    over 3,200 s
+``vtnr_input``            48,546    no answer    4,800 s    1,232 MB
 ``vtnr_coarse``           48,490    equivalent   46 s       614 MB
 ``vtnr_warp``             30,896    equivalent   32 s       478 MB
 ``vtnr_dma``              17,019    equivalent   12 s       362 MB
@@ -316,8 +316,8 @@ The netlist is not proved as a whole. ``vtnr_composer_refine`` ran out of its
 budget with nine compare points undecided and no difference found. The eight
 that the checker names are high bits of the sums in its SAD array
 (``u_sad_array.group_s3_r`` bits 146 to 150 and ``u_sad_array.tree_s4_r`` bits
-19 to 21). The job of ``vtnr_input`` had not ended when this page was written,
-so that unit is not proved either. ``make equiv`` fails while any unit is
+19 to 21). The job of ``vtnr_input`` ran out of its budget in the same way, so that unit
+is not proved either. ``make equiv`` fails while any unit is
 unproved. Every other module, and ``vtnr_top`` with its 17 units as black
 boxes, was proved equivalent to its RTL. ``vtnr_fine`` holds another SAD array
 and was proved in 2,059 s.
@@ -405,8 +405,7 @@ The list below gives the open issues of these targets.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
 * Equivalence is not proved for the whole netlist. ``vtnr_composer_refine``
-  gave no answer within 4,800 s and the job of ``vtnr_input`` had not ended
-  when section 3 was written, and the flat netlist that is laid out is not
+  and ``vtnr_input`` gave no answer within 4,800 s each, and the flat netlist that is laid out is not
   the one that is proved (section 3.2).
 * The gate-level runs use the synthesized netlist, not the routed one, and
   run without timing. The macro views return the RAM models' data, so they
