@@ -316,8 +316,8 @@ The netlist is not proved as a whole. ``vtnr_composer_refine`` ran out of its
 budget with nine compare points undecided and no difference found. The eight
 that the checker names are high bits of the sums in its SAD array
 (``u_sad_array.group_s3_r`` bits 146 to 150 and ``u_sad_array.tree_s4_r`` bits
-19 to 21). The job of ``vtnr_input`` ran out of its budget in the same way, so that unit
-is not proved either. ``make equiv`` fails while any unit is
+19 to 21). The job of ``vtnr_input`` ran out of its budget in the same way,
+so that unit is not proved either. ``make equiv`` fails while any unit is
 unproved. Every other module, and ``vtnr_top`` with its 17 units as black
 boxes, was proved equivalent to its RTL. ``vtnr_fine`` holds another SAD array
 and was proved in 2,059 s.
@@ -405,8 +405,8 @@ The list below gives the open issues of these targets.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
 * Equivalence is not proved for the whole netlist. ``vtnr_composer_refine``
-  and ``vtnr_input`` gave no answer within 4,800 s each, and the flat netlist that is laid out is not
-  the one that is proved (section 3.2).
+  and ``vtnr_input`` gave no answer within 4,800 s each, and the flat netlist
+  that is laid out is not the one that is proved (section 3.2).
 * The gate-level runs use the synthesized netlist, not the routed one, and
   run without timing. The macro views return the RAM models' data, so they
   do not show the undefined read data that the real macros give after an
