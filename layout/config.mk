@@ -28,7 +28,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The macros that the RAM wrappers can choose
 MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
-         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+         fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -36,11 +36,7 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 # The macros have no layout of their own, only abstracts
 export GDS_ALLOW_EMPTY  = fake.*
 
-# A fakeregfile_128x64 has 210 M4 pins at 0.144 um pitch on one 33.6 um edge,
-# between M4 supply wires that run out to that edge. With halos of 2 um and
-# 5 um its neighbours came within 0.6 um to 5.7 um of it, and the router left
-# several hundred violations along those pin edges each time. The halo of the
-# platform, 10 um, is kept.
+# Each macro keeps 10 um of room on every side, the platform's halo.
 export MACRO_PLACE_HALO = 10 10
 
 # =============================================================================

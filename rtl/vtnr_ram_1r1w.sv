@@ -29,33 +29,32 @@ module vtnr_ram_1r1w #(
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  // Macro kinds, with depth, width and Liberty area in 0.001 um2
-  localparam int unsigned KIND_128X64 = 0;
-  localparam int unsigned KIND_64X64 = 1;
-  localparam int unsigned KIND_32X46 = 2;
-  localparam int unsigned KIND_COUNT = 3;
+  // Macro kinds, with depth, width and Liberty area in 0.001 um2. The
+  // 128x64 register file is not used because its M4 supply rails end 0.024 um
+  // from its pins, and the router cannot reach those pins without spacing
+  // faults.
+  localparam int unsigned KIND_64X64 = 0;
+  localparam int unsigned KIND_32X46 = 1;
+  localparam int unsigned KIND_COUNT = 2;
 
   function automatic int unsigned kind_depth(int unsigned kind);
     case (kind)
-      KIND_128X64: return 128;
-      KIND_64X64:  return 64;
-      default:     return 32;
+      KIND_64X64: return 64;
+      default:    return 32;
     endcase
   endfunction
 
   function automatic int unsigned kind_width(int unsigned kind);
     case (kind)
-      KIND_128X64: return 64;
-      KIND_64X64:  return 64;
-      default:     return 46;
+      KIND_64X64: return 64;
+      default:    return 46;
     endcase
   endfunction
 
   function automatic longint unsigned kind_area(int unsigned kind);
     case (kind)
-      KIND_128X64: return 275188;
-      KIND_64X64:  return 229324;
-      default:     return 82413;
+      KIND_64X64: return 229324;
+      default:    return 82413;
     endcase
   endfunction
 
@@ -149,19 +148,7 @@ module vtnr_ram_1r1w #(
         assign wd = wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH];
         assign rdata_wide[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
 
-        if (KIND == KIND_128X64) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .wclk     (i_clk),
-              .wen_in   (wen),
-              .waddr_in (wr_macro_addr),
-              .wdata_in (wd),
-              .wmask_in ('1),
-              .rclk     (i_clk),
-              .ren_in   (ren),
-              .raddr_in (rd_macro_addr),
-              .rdata_out(rd)
-          );
-        end else if (KIND == KIND_64X64) begin : g_64x64
+        if (KIND == KIND_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (i_clk),
               .wen_in   (wen),

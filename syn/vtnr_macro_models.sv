@@ -121,34 +121,6 @@ module fakeram7_256x32 (
 
 endmodule
 
-module fakeregfile_128x64 (
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in,
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
-    output logic [63:0] rdata_out
-);
-
-  // Both clocks are i_clk in the design, so the model takes the write clock
-  vtnr_ram_1r1w_model #(
-      .DEPTH(128),
-      .WIDTH(64)
-  ) u_model (
-      .i_clk    (wclk),
-      .i_wr_en  (wen_in),
-      .i_wr_addr(waddr_in),
-      .i_wr_data(wdata_in),
-      .i_rd_en  (ren_in),
-      .i_rd_addr(raddr_in),
-      .o_rd_data(rdata_out)
-  );
-
-endmodule
-
 module fakeregfile_64x64 (
     input  logic        wclk,
     input  logic        wen_in,
