@@ -27,7 +27,7 @@ EQ_RSS_GB       ?= 5
 EQ_RESET_CYCLES ?= 2
 EQ_LIB_DIR      = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 EQ_MACROS       = fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
-                  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+                  fakeregfile_64x64 fakeregfile_32x46
 EQ_CELL_LIBS    = asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz

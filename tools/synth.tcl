@@ -39,7 +39,7 @@ set cell_libs [list \
 # corner and are written in nanoseconds, so they are read last.
 set macros {
   fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+  fakeregfile_64x64 fakeregfile_32x46
 }
 
 foreach lib $cell_libs {
