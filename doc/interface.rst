@@ -101,7 +101,7 @@ i_m_axi_wready    in    1     Write data taken
 i_m_axi_bid       in    4     Response ID
 i_m_axi_bresp     in    2     Response
 i_m_axi_bvalid    in    1     Response valid
-o_m_axi_bready    out   1     High whenever the block is out of reset
+o_m_axi_bready    out   1     High from the first cycle after reset
 o_m_axi_arid      out   4     Read ID, one per read requester
 o_m_axi_araddr    out   40    Read burst address, 32-byte aligned
 o_m_axi_arlen     out   8     Beats minus one, at most 15
@@ -118,7 +118,7 @@ i_m_axi_rdata     in    256   Read data
 i_m_axi_rresp     in    2     Read response per beat
 i_m_axi_rlast     in    1     Last beat of a burst
 i_m_axi_rvalid    in    1     Read data valid
-o_m_axi_rready    out   1     High whenever the block is out of reset
+o_m_axi_rready    out   1     High from the first cycle after reset
 ================= ===== ===== ==========================================
 
 The read IDs are 0 to 3 for the tile caches of references 1 to 4, 4 for the
@@ -173,10 +173,14 @@ later.
 =======
 
 The reset is synchronous. While ``i_rst_n`` is low, and in the cycle in which
-it is sampled low, every valid and ready output is low (``o_s_axis_tready``,
-``o_m_axis_tvalid``, ``o_m_axi_awvalid``, ``o_m_axi_wvalid``,
-``o_m_axi_arvalid``, ``o_m_axi_bready``, ``o_m_axi_rready``) and ``o_irq`` is
-low. A reset clears the whole block. The registers return to their reset
+it is sampled low, ``o_s_axis_tready`` and every valid output
+(``o_m_axis_tvalid``, ``o_m_axi_awvalid``, ``o_m_axi_wvalid``,
+``o_m_axi_arvalid``) are low. ``o_m_axi_bready``, ``o_m_axi_rready`` and
+``o_irq`` come from flip-flops and have no path from ``i_rst_n``. They are
+low from the first clock edge at which ``i_rst_n`` is sampled low, and the
+two ready outputs rise at the first edge at which it is sampled high. AXI4
+leaves the ready outputs free during reset, and the memory is reset with the
+block. A reset clears the whole block. The registers return to their reset
 values, every slot is free, the history list is empty, and all frames in
 flight are lost without output. The memory must be reset with the block, as
 AXI4 requires, because responses to bursts issued before the reset are not

@@ -152,6 +152,7 @@ module vtnr_dma_rd
   dma_ar_t ar_in;
   dma_ar_t ar_out;
   logic    ar_valid;
+  logic    rready_r;
 
   // one-hot select of the granted split
   always_comb begin
@@ -191,7 +192,16 @@ module vtnr_dma_rd
   assign o_arcache = 4'b0011;
   assign o_arprot  = 3'b000;
   assign o_arqos   = 4'd0;
-  assign o_rready  = i_rst_n;
+  assign o_rready  = rready_r;
+
+  // RREADY comes from a flop, so that no path runs from i_rst_n to a port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r <= 1'b0;
+    end else begin
+      rready_r <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Burst tracking per ID

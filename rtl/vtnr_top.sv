@@ -720,7 +720,10 @@ module vtnr_top
   a_reset_outputs_low :
   assert property (@(posedge i_clk)
     !i_rst_n |-> !o_s_axis_tready && !o_m_axis_tvalid && !o_m_axi_awvalid && !o_m_axi_wvalid
-      && !o_m_axi_arvalid && !o_m_axi_bready && !o_m_axi_rready && !o_irq);
+      && !o_m_axi_arvalid);
+
+  a_reset_flop_outputs_low :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_m_axi_bready && !o_m_axi_rready && !o_irq);
 
   // video out handshake
   a_video_out_held :

@@ -23,7 +23,18 @@ function automatic void rule(bit ok, string kind);
   rule_count[kind]++;
 endfunction
 
+bit reset_sampled = 1'b0;
+
 always @(posedge clk) begin
+  // The ready outputs and the interrupt come from flip-flops, so they are low
+  // from the edge after the one that samples the reset.
+  if (reset_sampled) begin
+    rule(bready === 1'b0, "BREADY not low in reset");
+    rule(rready === 1'b0, "RREADY not low in reset");
+    rule(irq === 1'b0, "interrupt not low in reset");
+  end
+  reset_sampled <= rst_n !== 1'b1;
+
   if (rst_n !== 1'b1) begin
     cycles_out_of_reset <= 0;
     rule(s_if.tready === 1'b0, "input TREADY not low in reset");
@@ -31,9 +42,6 @@ always @(posedge clk) begin
     rule(awvalid === 1'b0, "AWVALID not low in reset");
     rule(wvalid === 1'b0, "WVALID not low in reset");
     rule(arvalid === 1'b0, "ARVALID not low in reset");
-    rule(bready === 1'b0, "BREADY not low in reset");
-    rule(rready === 1'b0, "RREADY not low in reset");
-    rule(irq === 1'b0, "interrupt not low in reset");
   end else begin
     cycles_out_of_reset <= cycles_out_of_reset + 1;
     rule(!$isunknown(

@@ -609,6 +609,9 @@ module tb_dma;
     return index;
   endfunction
 
+  // reset sampled at the previous edge
+  logic rst_seen_q = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -621,7 +624,8 @@ module tb_dma;
                       awqos !== 4'b0000))
         fail("AW lock, cache, prot or qos not at the fixed values");
       if (wvalid && wstrb !== '1) fail("WSTRB not all ones");
-      if (cycle > 2 && (!rready || !bready)) fail("RREADY or BREADY low out of reset");
+      if (cycle > 2 && !rst_seen_q && (!rready || !bready))
+        fail("RREADY or BREADY low out of reset");
       if (!$onehot0(rd_valid)) fail($sformatf("o_rd_valid 0b%b not one-hot", rd_valid));
 
       // slot holds, checked before this edge's AR handshakes count
@@ -873,8 +877,6 @@ module tb_dma;
   // ===========================================================================
   // Reset behaviour and watchdog
   // ===========================================================================
-
-  logic rst_seen_q = 1'b0;
 
   always @(posedge clk) begin
     if (rst_seen_q && !rst_n) begin
