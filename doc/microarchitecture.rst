@@ -409,8 +409,42 @@ beat. W order is therefore grant order, which is AW order, and write data
 never waits for AWREADY. The FIFO cannot overflow, because an entry lives from
 grant to last W beat, inside the pool's span from grant to response (AXI4
 answers a burst only after its last W beat), and the pool allows at most 16
-bursts. A requester that is slow to supply its data
-still stalls the data of the bursts granted after it.
+bursts.
+
+Because W follows grant order, a requester that was slow to supply its data
+would hold up the data of every burst granted after it. The three write
+requesters avoid this, because each offers a request only once every beat of
+it is in its data FIFO. The strip write-out counts a strip as ready three
+cycles after its last line-buffer read, when the word of that read has entered
+the FIFO, and the field writer and the decimator push a request into their
+request FIFO in the cycle that pushes its last beat. Every burst that the DMA
+cuts from a request therefore finds all of its beats waiting. A beat needs
+three cycles from the write port of a ``vtnr_fifo_ram`` to its output, and a
+request needs at least three cycles from its push into the request FIFO to the
+head of the order FIFO, so the field writer and the decimator meet the rule
+with no cycle to spare. A deeper output path on the data FIFO or a shorter
+request path in the DMA would break it. Resets clear the requesters and the
+DMA together, and flushes and error responses change neither the requests nor
+their data.
+
+The table below lists the assertions that check this rule in simulation.
+
+==================== ===================== ==========================================
+Assertion            Module                Rule
+==================== ===================== ==========================================
+a_data_whole         vtnr_writeout,        The data FIFO holds the beats still owed on
+                     vtnr_field_writer,    taken requests plus every beat of the
+                     vtnr_input_dec        offered request
+a_data_owed          vtnr_writeout,        A beat is taken only while a taken request
+                     vtnr_field_writer,    owes it
+                     vtnr_input_dec
+a_w_no_data_wait     vtnr_dma_wr           While a burst heads the order FIFO, its
+                                           requester's data is valid
+==================== ===================== ==========================================
+
+The requester model of the DMA unit testbench leaves gaps in the write data on
+purpose, to exercise the W path when data is late. Its tests with gaps run
+with ``+wr_data_gaps``, which turns ``a_w_no_data_wait`` off.
 
 The table below lists the checks that ``vtnr_dma`` makes across its engines in
 simulation.

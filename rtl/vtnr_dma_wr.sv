@@ -151,6 +151,7 @@ module vtnr_dma_wr
   dma_aw_t aw_in;
   dma_aw_t aw_out;
   logic    aw_valid;
+  logic    bready_r;
 
   // one-hot select of the granted split
   always_comb begin
@@ -189,7 +190,16 @@ module vtnr_dma_wr
   assign o_awcache = 4'b0011;
   assign o_awprot  = 3'b000;
   assign o_awqos   = 4'd0;
-  assign o_bready  = i_rst_n;
+  assign o_bready  = bready_r;
+
+  // BREADY comes from a flop, so that no path runs from i_rst_n to a port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bready_r <= 1'b0;
+    end else begin
+      bready_r <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Data channel
@@ -455,6 +465,17 @@ module vtnr_dma_wr
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bvalid |-> i_bid < AXI_ID_W'(NUM_WR) && ((track_valid >> i_bid) & NUM_WR'(1)) != '0);
+
+  // The head burst never waits for its data, because every requester offers a
+  // request only with all of its beats in its data FIFO. The DMA unit
+  // testbench leaves gaps in write data on purpose and runs with +wr_data_gaps.
+  bit data_gaps;
+
+  initial data_gaps = $test$plusargs("wr_data_gaps");
+
+  a_w_no_data_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || data_gaps)
+    order_valid |-> head_data_valid);
 `endif
 
 endmodule

@@ -363,6 +363,28 @@ module vtnr_input_dec
   a_cur_frame_first_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cur_valid_r && cur_seen_r && prev_last_r && cur_r.ctx != prev_ctx_r |-> !cur_r.group[0]);
+
+  // beats of taken requests not yet sent
+  int unsigned owed_beats;
+  logic        req_pop;
+  logic        data_pop;
+
+  assign req_pop  = o_req_valid && i_req_ready;
+  assign data_pop = o_data_valid && i_data_ready;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_beats <= 0;
+    end else begin
+      owed_beats <= owed_beats + (req_pop ? 32'(o_req.beats) : 0) - (data_pop ? 1 : 0);
+    end
+  end
+
+  a_data_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_pop |-> owed_beats != 0);
+  a_data_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(data_count) >= owed_beats + (o_req_valid ? 32'(o_req.beats) : 0));
 `endif
 
 endmodule

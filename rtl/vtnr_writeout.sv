@@ -348,6 +348,23 @@ module vtnr_writeout
     o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
       o_wr_data
   ));
+
+  // beats of taken requests not yet sent
+  int unsigned owed_beats;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_beats <= 0;
+    end else begin
+      owed_beats <= owed_beats + (req_pop ? 32'(o_wr_req.beats) : 0) - (data_pop ? 1 : 0);
+    end
+  end
+
+  a_data_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_pop |-> owed_beats != 0);
+  a_data_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(data_count) >= owed_beats + (o_wr_req_valid ? 32'(o_wr_req.beats) : 0));
 `endif
 
 endmodule
