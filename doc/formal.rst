@@ -5,11 +5,11 @@ Villach-TNR Formal Proofs
 1 Design
 ========
 
-Twelve units are proved with SymbiYosys at small or shipped sizes: the flop
-FIFO, the DMA burst splitter, the DMA arbiter, the DMA outstanding burst pool,
-the slot ring of the sequencer, the median unit, the fine search and its
-loader, the front and refinement stages of the composer, the sequencer with
-its slot ring, and the slot bookkeeping of the tile cache. Each proof reads
+Thirteen units are proved with SymbiYosys at small or shipped sizes: the flop
+FIFO, the RAM FIFO, the DMA burst splitter, the DMA arbiter, the DMA
+outstanding burst pool, the slot ring of the sequencer, the median unit, the
+fine search and its loader, the front and refinement stages of the composer,
+the sequencer with its slot ring, and the slot bookkeeping of the tile cache. Each proof reads
 the unit's own RTL through the slang front end of Yosys and places it in a
 property wrapper in ``dv/formal/``. The wrapper holds a reference model
 written from the unit's contract, the input contracts as assumptions, and the
@@ -36,12 +36,14 @@ are induction helpers that tie the reference model to the unit's registers.
 Helpers are proved like any other assertion, and a failing helper fails the
 task.
 
-Order through the FIFO is shown with a tracked token. At any push the proof
-may choose to track the entry, records its data and the number of entries
-ahead of it, and counts that number down at each pop. When it reaches the
-head, the popped data must equal the recorded data. Because the choice is
+Order through the two FIFOs is shown with a tracked token. At any push the
+proof may choose to track the entry, records its data and the number of
+entries ahead of it, and counts that number down at each pop. When it reaches
+the head, the popped data must equal the recorded data. Because the choice is
 free, this holds for every entry, so no entry is lost, duplicated or
-reordered.
+reordered. In the RAM FIFO the entries ahead are counted through the output
+stage first, then the RAM read in flight, then the RAM words from the read
+pointer on.
 
 The splitter is checked against a model of the request in progress (next beat
 address, beats left, side field). The arbiter is checked with one counter per
@@ -59,7 +61,12 @@ The fine search and the composer refinement compute a cost for every
 candidate in the shared absolute-difference array. Their proofs replace the
 array's accumulator by a free value with a Yosys cut point, and the fine
 search proof also frees its winner comparison. A free cost stands for every
-window and block, so the range properties hold for any image content. The
+window and block, so the range properties hold for any image content. These
+two proofs and the loader proof lower the processes and make the cut before
+``prep``, so the windows and current blocks that no property reads are
+removed before its checks. With the cut after ``prep`` the refinement task did
+not get past the front end within 120 s once a property read the winner
+registers. The
 sequencer proof frees the commit check results and the format and base change
 flags in the same way, which covers every register set the check can pass.
 
@@ -75,45 +82,52 @@ depth of each cover task is given in section 3.
 
 The table below gives each proof task, as measured by ``make formal`` on the
 shared eight-core machine with two tasks at a time. Times are wall-clock
-seconds of the task. The whole run took 11 minutes while the machine's load
-average stood near 15, so the times are upper figures.
+seconds of the task. The whole run took 383 s while the machine's load average
+stood near 15, so the times are upper figures. The two tile slot rows come
+from an earlier run, as section 4.13 states, and took 123 s and 15 s in this
+one.
 
-======================= ============================== ================= ====== =======
-Task                    Unit and size                  Kind              Result Seconds
-======================= ============================== ================= ====== =======
-fifo_prove_d1           vtnr_fifo, WIDTH 4, DEPTH 1    k-induction, k 4  PASS   1
-fifo_prove_d3           vtnr_fifo, WIDTH 4, DEPTH 3    k-induction, k 4  PASS   1
-fifo_prove_d4           vtnr_fifo, WIDTH 4, DEPTH 4    k-induction, k 4  PASS   2
-fifo_cover_d3           vtnr_fifo, DEPTH 3             cover, depth 16   PASS   1
-dma_split_prove         vtnr_dma_split, SIDE_W 2       k-induction, k 4  PASS   0
-dma_split_cover         vtnr_dma_split, SIDE_W 2       cover, depth 20   PASS   1
-dma_arb_prove_n3        vtnr_dma_arb, N 3              PDR               PASS   1
-dma_arb_prove_n4        vtnr_dma_arb, N 4              PDR               PASS   1
-dma_arb_prove_n6        vtnr_dma_arb, N 6 (read DMA)   PDR               PASS   1
-dma_arb_cover_n6        vtnr_dma_arb, N 6              cover, depth 12   PASS   1
-dma_pool_prove_small    vtnr_dma_pool, small pool      k-induction, k 4  PASS   1
-dma_pool_prove_write    vtnr_dma_pool, write DMA pool  k-induction, k 4  PASS   3
-dma_pool_prove_read     vtnr_dma_pool, read DMA pool   k-induction, k 4  PASS   18
-dma_pool_cover_small    vtnr_dma_pool, small pool      cover, depth 12   PASS   2
-seq_slots_prove         vtnr_seq_slots, 6 slots        k-induction, k 3  PASS   4
-seq_slots_cover         vtnr_seq_slots, 6 slots        cover, depth 10   PASS   9
-median_prove            vtnr_median                    k-induction, k 2  PASS   26
-median_cover            vtnr_median                    cover, depth 10   PASS   6
-fine_search_prove       vtnr_fine_search               k-induction, k 4  PASS   23
-fine_search_cover       vtnr_fine_search               cover, depth 16   PASS   21
-fine_load_prove         vtnr_fine_load                 k-induction, k 3  PASS   83
-fine_load_cover         vtnr_fine_load                 cover, depth 16   PASS   83
-composer_front_prove    vtnr_composer_front            k-induction, k 2  PASS   2
-composer_front_cover    vtnr_composer_front            cover, depth 10   PASS   2
-composer_refine_prove   vtnr_composer_refine           k-induction, k 3  PASS   45
-composer_refine_cover   vtnr_composer_refine           cover, depth 16   PASS   46
-seq_prove               vtnr_seq, 6 slots, 4 contexts  k-induction, k 2  PASS   151
-seq_cover               vtnr_seq, 6 slots, 4 contexts  cover, depth 24   PASS   61
-cache_slots_prove       vtnr_cache_slots, 8 tiles, 4   k-induction, k 1  PASS   178
+======================= ================================ ================= ====== =======
+Task                    Unit and size                    Kind              Result Seconds
+======================= ================================ ================= ====== =======
+fifo_prove_d1           vtnr_fifo, WIDTH 4, DEPTH 1      k-induction, k 4  PASS   2
+fifo_prove_d3           vtnr_fifo, WIDTH 4, DEPTH 3      k-induction, k 4  PASS   2
+fifo_prove_d4           vtnr_fifo, WIDTH 4, DEPTH 4      k-induction, k 4  PASS   2
+fifo_cover_d3           vtnr_fifo, DEPTH 3               cover, depth 16   PASS   1
+fifo_ram_prove_d2       vtnr_fifo_ram, WIDTH 4, DEPTH 2  k-induction, k 4  PASS   3
+fifo_ram_prove_d3       vtnr_fifo_ram, WIDTH 4, DEPTH 3  k-induction, k 4  PASS   3
+fifo_ram_prove_d4       vtnr_fifo_ram, WIDTH 4, DEPTH 4  k-induction, k 4  PASS   4
+fifo_ram_prove_d16      vtnr_fifo_ram, WIDTH 4, DEPTH 16 k-induction, k 4  PASS   4
+fifo_ram_cover_d3       vtnr_fifo_ram, DEPTH 3           cover, depth 16   PASS   3
+dma_split_prove         vtnr_dma_split, SIDE_W 2         k-induction, k 4  PASS   1
+dma_split_cover         vtnr_dma_split, SIDE_W 2         cover, depth 20   PASS   1
+dma_arb_prove_n3        vtnr_dma_arb, N 3                PDR               PASS   2
+dma_arb_prove_n4        vtnr_dma_arb, N 4                PDR               PASS   2
+dma_arb_prove_n6        vtnr_dma_arb, N 6 (read DMA)     PDR               PASS   2
+dma_arb_cover_n6        vtnr_dma_arb, N 6                cover, depth 12   PASS   2
+dma_pool_prove_small    vtnr_dma_pool, small pool        k-induction, k 4  PASS   2
+dma_pool_prove_write    vtnr_dma_pool, write DMA pool    k-induction, k 4  PASS   2
+dma_pool_prove_read     vtnr_dma_pool, read DMA pool     k-induction, k 4  PASS   34
+dma_pool_cover_small    vtnr_dma_pool, small pool        cover, depth 12   PASS   3
+seq_slots_prove         vtnr_seq_slots, 6 slots          k-induction, k 3  PASS   6
+seq_slots_cover         vtnr_seq_slots, 6 slots          cover, depth 10   PASS   10
+median_prove            vtnr_median                      k-induction, k 2  PASS   27
+median_cover            vtnr_median                      cover, depth 10   PASS   7
+fine_search_prove       vtnr_fine_search                 k-induction, k 4  PASS   19
+fine_search_cover       vtnr_fine_search                 cover, depth 16   PASS   10
+fine_load_prove         vtnr_fine_load                   k-induction, k 3  PASS   20
+fine_load_cover         vtnr_fine_load                   cover, depth 16   PASS   19
+composer_front_prove    vtnr_composer_front              k-induction, k 2  PASS   2
+composer_front_cover    vtnr_composer_front              cover, depth 10   PASS   2
+composer_refine_prove   vtnr_composer_refine             k-induction, k 3  PASS   20
+composer_refine_cover   vtnr_composer_refine             cover, depth 16   PASS   18
+seq_prove               vtnr_seq, 6 slots, 4 contexts    k-induction, k 2  PASS   104
+seq_cover               vtnr_seq, 6 slots, 4 contexts    cover, depth 24   PASS   39
+cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS   178
                         handles
-cache_slots_cover       vtnr_cache_slots, 8 tiles, 4   cover, depth 12   PASS   25
+cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   25
                         handles
-======================= ============================== ================= ====== =======
+======================= ================================ ================= ====== =======
 
 The splitter, the slot ring, the median unit, the fine search, the loader, the
 composer stages and the sequencer have no size parameters of their own and are
@@ -130,6 +144,26 @@ small      3         5     1, 0, 2         3, 2, 4
 write DMA  3         16    2 each          8 each
 read DMA   6         32    2 each          16 each
 ========== ========= ===== =============== ===============
+
+The deliberate test bugs below were each applied to a copy of the RTL and run
+through a copy of the named prove task outside the Makefile. The copies are
+not kept. Except for the loader, every bug failed the induction step, which
+fails the task without a trace from reset.
+
+============================================== =============== =================
+Deliberate test bug                            Task            Failed property
+============================================== =============== =================
+RAM FIFO output entries 1 and 2 swapped        fifo_ram, d3    f_token_order
+RAM FIFO read issued into a full output stage  fifo_ram, d3    h_staged
+RAM FIFO output entry written as all ones      fifo_ram, d3    h_token_out
+fine search offset one column off              fine_search     f_offset_in_window
+fine search winner kept over a first result    fine_search     h_best_own
+fine search second-round step of 3             fine_search     f_cand_in_range
+loader ``o_done`` without the line count       fine_load       f_done_settled,
+                                                               step 2 from reset
+refinement final state without the drain       composer_refine h_drained
+refinement winner flags of reference 0 only    composer_refine h_best_range
+============================================== =============== =================
 
 4 Properties
 ============
@@ -156,7 +190,36 @@ hold the tracked data in its storage slot. ``f_valid_count`` and
 ``f_ready_room`` are removed by Yosys as true by construction before the
 solver runs.
 
-4.2 Burst splitter
+4.2 RAM FIFO
+------------
+
+The RAM FIFO holds up to DEPTH words in its RAM, one word in the read in
+flight and three in its output stage, so its capacity is DEPTH + 3. Its
+properties are listed below.
+
+================ ==============================================================
+Property         Claim
+================ ==============================================================
+f_count_model    ``o_count`` equals pushes minus pops since reset
+f_no_overflow    ``o_count`` never exceeds DEPTH + 3
+f_ready_room     ``o_ready`` is asserted whenever ``o_count`` is below DEPTH
+f_valid_count    ``o_valid`` is asserted only while ``o_count`` is above 0
+f_valid_soon     ``o_valid`` is low for at most two cycles in a row while
+                 ``o_count`` is above 0
+f_token_held     a tracked entry is still stored (entries ahead below count)
+f_token_order    a tracked entry leaves at its position with its own data
+f_head_stable    a stalled head keeps ``o_valid`` and ``o_data``
+f_out_room       a RAM read returns only when the output stage has room, which
+                 is the unit's assertion ``a_out_room``
+================ ==============================================================
+
+The helpers bound the RAM and output stage pointers, tie their distances to
+the RAM count and the output count, and hold the tracked data in the output
+entry, the RAM read data or the RAM word at its position. The slang front end
+defines ``SYNTHESIS``, so the RAM wrapper is read in its flop form, which it
+uses for arrays of up to 4,096 bits.
+
+4.3 Burst splitter
 ------------------
 
 The splitter properties hold for every cycle in which a burst is offered, not
@@ -180,7 +243,7 @@ Together these show that the bursts of one request cover it exactly and in
 order, because the model advances by the beats of each taken burst and the
 last burst leaves no beat.
 
-4.3 Arbiter
+4.4 Arbiter
 -----------
 
 The arbiter properties are listed below. A take is a cycle with ``i_take``
@@ -201,7 +264,7 @@ within N cycles when every cycle takes. The bound is tight, because the cover
 task reaches N - 1 lost takes at N = 6 and the proof at N = 4 fails when the
 bound is lowered to N - 2.
 
-4.4 Outstanding burst pool
+4.5 Outstanding burst pool
 --------------------------
 
 The pool properties are listed below.
@@ -220,7 +283,7 @@ f_allow_rule     ``o_allow`` is asserted exactly when the count is below its
 The helpers tie the shared count to the sum of the counts above their
 reserves and bound it by the shared part of the pool.
 
-4.5 Slot ring
+4.6 Slot ring
 -------------
 
 The slot ring properties are listed below. A slot is open for writing from its
@@ -246,7 +309,7 @@ free slots (assumed, as the unit's own assertion ``a_alloc_free`` states), and
 that the DMA reports issues before their completions. The commit error fields,
 the frame numbers and the write error record are not checked.
 
-4.6 Median unit
+4.7 Median unit
 ---------------
 
 The median properties are listed below. The candidates of a pixel are the
@@ -266,25 +329,42 @@ The helpers tie each insert stage to the sorted prefix of its inputs and the
 selection stage to the two middle values. The proof holds for every pattern of
 ``i_advance``.
 
-4.7 Fine search
+4.8 Fine search
 ---------------
 
-The fine search property is listed below.
+The fine search properties are listed below.
 
-================ ==============================================================
-Property         Claim
-================ ==============================================================
-f_cand_in_range  every candidate in the candidate register lies within plus or
-                 minus 4R quarter pixels on both axes, for the range R of the
-                 newest block
-================ ==============================================================
+================== ============================================================
+Property           Claim
+================== ============================================================
+f_cand_in_range    every candidate in the candidate register lies within plus
+                   or minus 4R quarter pixels on both axes, for the range R of
+                   the newest block
+f_result_in_range  every winner given with ``o_result_valid`` lies within plus
+                   or minus 4R quarter pixels, R being the range of its own
+                   block
+f_offset_in_window the integer offset of every issued candidate from the window
+                   origin (``offset_x``, ``offset_y``) lies from 0 to 5 on both
+                   axes, which is the unit's assertion ``a_offset_in_window``
+================== ============================================================
 
 The helpers bound the mask of the round in hand to positions within the
 range, tie the neighbour masks of the winner to the winner and the block's
 range once the block's first result has returned, and order the candidates in
 the array so that a round ends only behind the block's first result.
 
-4.8 Fine loader
+For the winner, the wrapper carries the range of each candidate beside it
+through the array and records the range of the block that last wrote the
+winner register. The helpers keep the slices of one candidate together, never
+let the first and the last result of one block be in the array at once, and
+place every candidate that follows a block's last one behind the next block's
+first. For the offsets, they bound the winner to 8 quarter pixels of four
+times the centre during the first round and to 10 during the second, and keep
+the masks of the second and third rounds to the inner 3 by 3 positions. The
+candidates of those rounds therefore stay within the window whatever the
+winner choice, which is free in the proof.
+
+4.9 Fine loader
 ---------------
 
 The loader properties are listed below.
@@ -296,10 +376,18 @@ f_centre_clamp   once a block is set up, each centre component is four times
                  the coarse component clamped to plus or minus R
 f_first_mask     a cycle later, the first-round mask is the grid of full-pixel
                  offsets whose position lies within plus or minus R
+f_done_settled   ``o_done`` is asserted only once the block is set up and its
+                 first mask has settled
 ================ ==============================================================
 
-4.9 Composer front
-------------------
+Because the fine estimator starts a search only when it takes a loaded block,
+``f_done_settled`` gives the search the centre and mask of the two properties
+above. The helpers count the lines in the deviation pipeline against the line
+responses and the line requests, and tie every sent line request to a settled
+setup.
+
+4.10 Composer front
+-------------------
 
 The front property is listed below.
 
@@ -311,7 +399,7 @@ f_pred_in_range  every predictor offered with an item lies within plus or
                  context
 ================ ==============================================================
 
-4.10 Composer refinement
+4.11 Composer refinement
 ------------------------
 
 The refinement properties are listed below.
@@ -323,13 +411,25 @@ f_issue_in_range every candidate issued to the array lies within plus or minus
                  4R of the slot's range
 f_cost_in_range  every candidate whose cost is compared lies within the same
                  bounds
+f_winner_whole   every block written without bypass has a winner for each of
+                 its references, which is the unit's assertion
+                 ``a_winner_present``
+f_best_in_range  each of those winners lies within plus or minus 4R of the
+                 slot's range, which is the unit's assertion ``a_best_range``
 ================ ==============================================================
 
 The helpers follow the slices of each candidate through the array and tie the
 count of candidates in flight to the issue and return counters, so no result
 of a block is compared after its slot is freed.
 
-4.11 Sequencer allocation
+The centre candidate of each reference is its predictor, which lies within
+the range, so it is always issued. The helpers record the references whose
+centre has been issued, keep a last slice or a cost of each such reference in
+flight until its winner is set, and keep every winner within the range while
+the slot is held. A slot in the final state is still held, so its settings
+have not changed since the winners were found.
+
+4.12 Sequencer allocation
 -------------------------
 
 The sequencer properties are listed below. A context holds its references from
@@ -347,14 +447,14 @@ f_alloc_free         the slot ring is asked to allocate only free slots
 ==================== ==========================================================
 
 ``f_alloc_free`` discharges the assumption of the slot ring proof that only
-free slots are allocated, so the slot ring properties of section 4.5 now hold
+free slots are allocated, so the slot ring properties of section 4.6 now hold
 for the sequencer's own choice of slot. Because a slot is written only after
 its allocation, no buffer is written while a reference to it is held. The
 helpers give each valid context an age of 1 to 4 frames, place every frame in
 slot (frame number mod 6) counted from reset, keep the history list to
 consecutive frames, and bound the age of a held reference to 6 frames.
 
-4.12 Tile slots
+4.13 Tile slots
 ---------------
 
 The tile slot properties are listed below. A table entry names a slot from the
@@ -396,9 +496,9 @@ prove task outside the Makefile, and the induction step failed on
 5 Input contracts
 =================
 
-The assumptions of each proof are the contracts that the unit's own RTL
-assertions place on its inputs. They are listed below. In simulation they are
-concurrent assertions named ``m_`` that check the testbench.
+The assumptions of each proof are the contracts on the unit's inputs. They
+are listed below. In the simulation forms they are concurrent assertions named
+``m_`` that check the testbench.
 
 ============== ================================================================
 Unit           Assumption
@@ -414,11 +514,13 @@ vtnr_seq_slots an allocation names a free slot, an acknowledgement names an
                slot with a burst in flight or one issued in the same cycle
 fine search    a block starts only while the search is idle, with a range of
                4 to 16, a centre within the range and the loader's first mask
-fine loader    context ranges are 4 to 16 and constant, and a block is taken
-               only when loaded
+fine loader    the context of an accepted block has a range of 4 to 16, a
+               block is taken only when loaded, and a line or window response
+               answers a request of the block in hand
 composer front context ranges are 4 to 16 and constant
-composer       a ready slot keeps its settings until it is freed, has 1 to 3
-refinement     references, a range of 4 to 16 and predictors within the range
+composer       a ready slot keeps its settings until it is freed, and one that
+refinement     is not bypassed has 1 to 3 references, a range of 4 to 16 and
+               the predictors of those references within the range
 sequencer      a frame ends only while open and names its own context, a
                frame is filtered and sent only after its input has ended, and
                scene cuts, filtered and sent frames name valid contexts
@@ -429,20 +531,40 @@ tile slots     a handle is taken only when the table has room, walked after
                or pending and no window on it is being walked
 ============== ================================================================
 
-The FIFO, the arbiter and the median unit have no assumption besides reset.
+The FIFOs, the arbiter and the median unit have no assumption besides reset.
 The last tile slot contract is wider than the unit's own assertion
 ``a_alloc_idle``, as section 7 explains.
+
+The contracts of the fine search, the loader and the refinement are checked
+in every simulation of the units by the input checks listed below, which sit
+in the assertion sections of the units themselves.
+
+============== ================================================================
+Unit           RTL assertions
+============== ================================================================
+fine search    ``a_start_idle``, ``a_start_range``, ``a_start_centre``,
+               ``a_start_mask``
+fine loader    ``a_accept_range``, ``a_take_done``, ``a_lb_rsp_expected``,
+               ``a_cache_rsp_expected``
+composer       ``a_slot_legal``, ``a_slot_kept``, ``a_pred_kept``
+refinement
+============== ================================================================
+
+The contract of the composer front is not asserted in its RTL, as section 7
+states. The contracts of the other units were not compared with their RTL
+assertions.
 
 6 Simulation of the properties
 ==============================
 
-``tb_formal_props`` instantiates every wrapper (FIFO depths 1, 3 and 4, the
-splitter, arbiters of 3 and 6 requesters, the small and write DMA pools, and
-the slot ring), drives them randomly within the contracts of section 5 for
-40,000 cycles with one reset in the middle, and counts the failures of the
-concurrent assertions. It also fails when a wrapper never reaches its
-interesting states, for example fewer than ten tracked FIFO tokens or an
-arbiter wait shorter than N - 1. The runs are listed below.
+``tb_formal_props`` instantiates every wrapper (FIFO depths 1, 3 and 4, RAM
+FIFO depths 2, 3 and 16, the splitter, arbiters of 3 and 6 requesters, the
+small and write DMA pools, and the slot ring), drives them randomly within the
+contracts of section 5 for 40,000 cycles with one reset in the middle, and
+counts the failures of the concurrent assertions. It also fails when a
+wrapper never reaches its interesting states, for example fewer than ten
+tracked FIFO tokens, a RAM FIFO that is never full or an arbiter wait shorter
+than N - 1. The runs are listed below.
 
 =================================== ============================ ===============
 Test                                List                         Plusargs
@@ -463,8 +585,9 @@ input stage, the pipeline's cut, filter and send events, in-order write
 acknowledgements and reads of held references. Around the tile slots it models
 a fill unit that answers in queue order. It fails when a wrapper never reaches
 its interesting states, for example fewer than 100 even-count medians, no
-candidate or predictor at the range edge, fewer than 10 slot reuses, no frame
-with four references, or fewer than 10 slots pinned by two handles. Its runs
+candidate or predictor at the range edge, fewer than 100 fine search results
+or refined blocks written, fewer than 10 slot reuses, no frame with four
+references, or fewer than 10 slots pinned by two handles. Its runs
 are listed below and are not in the four-state list.
 
 =================================== ============================ ===============
@@ -481,28 +604,28 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
   arbiter, so no bound in cycles holds when the consumer stalls.
 * The concurrent assertions inside the RTL are not part of the proofs, as
   section 1 states.
-* The properties of ``vtnr_fifo_ram`` are not proved.
-* The fine search proof covers the candidates only. That the winner of a block
-  lies within the block's range, and that every candidate's integer offset
-  lies inside the loaded window (the RTL assertion ``a_offset_in_window``),
-  are not proved. Both are run in simulation by the unit's own assertions.
-* The loader proof starts once a block is set up. That ``o_done`` is never
-  asserted before the setup has settled is not proved.
-* The refinement proof covers the candidates and their costs. That each
-  written winner lies within the range, which needs every reference to have a
-  winner, is left to the unit's assertion ``a_best_range`` in simulation.
+* The RAM FIFO is proved at width 4 and depths 2, 3, 4 and 16 only, with the
+  RAM wrapper in its flop form. The register-file tiling and the copy that
+  holds its read data, which arrays above 4,096 bits use, are not proved.
+* The fine search contract holds at every start because the loader's
+  properties (section 4.9) hold at every take and ``vtnr_fine`` starts a
+  search only on a take, with the loader's settings and mask. This is argued
+  from the connection, not proved on the two units together. The search's
+  input checks of section 5 run it in simulation.
+* The composer front proof assumes that every context range is 4 to 16 and
+  constant. No RTL assertion checks this contract.
 * The sequencer proof leaves the commit check results and the format and base
   change flags free, takes write acknowledgements and read bursts as free
   inputs without the slot ring's contracts, and leaves the block scheduler
   out of its cone. Its pipeline events follow the contracts of section 5.
 * The tile slot proof reports an error as a failed induction step, without a
-  trace from reset, as section 4.12 states. Its cover task runs 12 cycles.
+  trace from reset, as section 4.13 states. Its cover task runs 12 cycles.
 * The tile slot proof needs the allocation contract of section 5. The unit's
   own assertion ``a_alloc_idle`` asks only that no tile of the slot is pinned
   or pending. With that alone, a walker hit waiting in the decide stage on a
   tile of the slot is pinned in the same cycle as the tile is emptied, and the
   unit's assertion ``a_pinned_present`` fails in simulation. The sequencer
-  does not allocate a slot that a holding context references (section 4.11),
+  does not allocate a slot that a holding context references (section 4.12),
   which is taken to keep every walk off such a slot.
 
 8 Files
@@ -516,6 +639,7 @@ File                           Content
 dv/formal/formal.mk            ``formal`` target and one target a proof file
 dv/formal/summary.py           Result table of every proof task
 dv/formal/fifo.sby             FIFO proof tasks
+dv/formal/fifo_ram.sby         RAM FIFO proof tasks
 dv/formal/dma_split.sby        Splitter proof tasks
 dv/formal/dma_arb.sby          Arbiter proof tasks
 dv/formal/dma_pool.sby         Pool proof tasks

@@ -499,6 +499,46 @@ module vtnr_composer_refine
   a_cost_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sad_valid |-> (state_r == ST_ISSUE) || (state_r == ST_DRAIN));
+
+  // A refined slot has one to three references with predictors in range, and
+  // a ready slot keeps its settings until it is freed. Bypass slots may
+  // carry no reference.
+  localparam int unsigned SETTINGS_W = RANGE_W + 5;  // range, references, bypass, block size
+
+  logic                  slot_ready;
+  logic                  slot_legal;
+  logic [SETTINGS_W-1:0] slot_settings;
+
+  assign slot_ready    = i_slot_ready[slot_r];
+  assign slot_settings = {i_slot_range, i_slot_refs, i_slot_bypass, i_slot_block16};
+
+  always_comb begin
+    slot_legal = (i_slot_range >= RANGE_W'(MIN_RANGE)) && (i_slot_range <= RANGE_W'(MAX_RANGE)) &&
+                 (i_slot_refs >= 3'd1) && (i_slot_refs <= 3'(REFINED));
+    for (int index = 0; index < REFINED; index++) begin
+      if ((3'(index) < i_slot_refs) &&
+          ((wide_t'(i_slot_pred[index].x) > limit) || (wide_t'(i_slot_pred[index].x) < -limit) ||
+           (wide_t'(i_slot_pred[index].y) > limit) || (wide_t'(i_slot_pred[index].y) < -limit))) begin
+        slot_legal = 1'b0;
+      end
+    end
+  end
+
+  a_slot_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_ready && !i_slot_bypass |-> slot_legal);
+  a_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_ready && !o_slot_free |=> slot_ready && $stable(
+      slot_settings
+  ));
+  for (genvar index = 0; index < REFINED; index++) begin : g_pred_kept
+    a_pred_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_ready && !o_slot_free && (3'(index) < i_slot_refs) |=> $stable(
+        i_slot_pred[index]
+    ));
+  end
 `endif
 
 endmodule

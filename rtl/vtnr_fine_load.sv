@@ -522,6 +522,12 @@ module vtnr_fine_load
   a_current_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done |-> !i_lb_rsp_valid && !line_valid_r);
+
+  // the context of an accepted block has a legal range
+  a_accept_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (i_ctx_table[i_desc.ctx].cfg.search_range >= RANGE_W'(MIN_RANGE)) &&
+               (i_ctx_table[i_desc.ctx].cfg.search_range <= RANGE_W'(MAX_RANGE)));
 `endif
 
 endmodule

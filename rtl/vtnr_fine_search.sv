@@ -453,6 +453,26 @@ module vtnr_fine_search
                        ((VEC_W + 1)'(best_vec_r.x) >= -limit_r) &&
                        ((VEC_W + 1)'(best_vec_r.y) <= limit_r) &&
                        ((VEC_W + 1)'(best_vec_r.y) >= -limit_r));
+
+  // block settings as the loader hands them over
+  logic signed [       7:0] start_range;
+  logic                     start_centre_ok;
+  logic        [GRID_N-1:0] start_mask;
+
+  assign start_range = 8'(i_search.range);
+  assign start_mask = grid_mask(
+      full_ok(i_search.cx, i_search.range), full_ok(i_search.cy, i_search.range)
+  );
+  assign start_centre_ok = (8'(i_search.cx) <= start_range) && (8'(i_search.cx) >= -start_range) &&
+                           (8'(i_search.cy) <= start_range) && (8'(i_search.cy) >= -start_range);
+
+  a_start_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> (i_search.range >= RANGE_W'(MIN_RANGE)) && (i_search.range <= RANGE_W'(MAX_RANGE)));
+  a_start_centre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> start_centre_ok);
+  a_start_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_first_mask == start_mask);
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 # =============================================================================
-# composer_refine.sby : candidate range of the composer refinement
+# composer_refine.sby : candidate and winner range of the composer refinement
 # =============================================================================
 
 [tasks]
@@ -17,11 +17,13 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top vtnr_composer_refine_props vtnr_pkg.sv vtnr_sad_array.sv vtnr_composer_refine.sv vtnr_composer_refine_props.sv
-prep -top vtnr_composer_refine_props
-# free costs, so the proof holds for every window and block
+read_slang --no-proc -D FORMAL --top vtnr_composer_refine_props vtnr_pkg.sv vtnr_sad_array.sv vtnr_composer_refine.sv vtnr_composer_refine_props.sv
+# free costs, so the proof holds for every window and block, cut before prep
+# so that the buffers behind the costs are removed before its checks
+proc -noopt
 cutpoint w:u_refine.u_sad_array.acc_r
 opt_clean
+prep -top vtnr_composer_refine_props
 
 [files]
 ../../rtl/vtnr_pkg.sv

@@ -1,5 +1,5 @@
 # =============================================================================
-# fine_load.sby : centre clamp and first mask of the fine loader
+# fine_load.sby : centre, first mask and hand-over of the fine loader
 # =============================================================================
 
 [tasks]
@@ -17,7 +17,11 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top vtnr_fine_load_props vtnr_pkg.sv vtnr_fine_pkg.sv vtnr_fine_load.sv vtnr_fine_load_props.sv
+read_slang --no-proc -D FORMAL --top vtnr_fine_load_props vtnr_pkg.sv vtnr_fine_pkg.sv vtnr_fine_load.sv vtnr_fine_load_props.sv
+# processes are lowered here without folding, so that the unused window
+# logic is dropped before prep, which is slow on the full loader
+proc -noopt
+opt_clean
 prep -top vtnr_fine_load_props
 
 [files]

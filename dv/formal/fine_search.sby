@@ -1,5 +1,5 @@
 # =============================================================================
-# fine_search.sby : candidate and winner range of the fine search
+# fine_search.sby : candidates, window offsets and winner of the fine search
 # =============================================================================
 
 [tasks]
@@ -17,11 +17,13 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top vtnr_fine_search_props vtnr_pkg.sv vtnr_fine_pkg.sv vtnr_sad_array.sv vtnr_fine_search.sv vtnr_fine_search_props.sv
-prep -top vtnr_fine_search_props
-# free costs and winner choices, so the proof holds for every window and block
+read_slang --no-proc -D FORMAL --top vtnr_fine_search_props vtnr_pkg.sv vtnr_fine_pkg.sv vtnr_sad_array.sv vtnr_fine_search.sv vtnr_fine_search_props.sv
+# free costs and winner choices, so the proof holds for every window and block,
+# cut before prep so that the buffers behind the costs are removed first
+proc -noopt
 cutpoint w:u_search.u_array.acc_r w:u_search.better
 opt_clean
+prep -top vtnr_fine_search_props
 
 [files]
 ../../rtl/vtnr_pkg.sv

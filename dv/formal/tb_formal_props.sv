@@ -80,6 +80,50 @@ module tb_formal_props;
       .i_track(fifo_track[2])
   );
 
+  // RAM FIFOs at depths 2, 3 and 16
+  localparam int unsigned RAM_FIFOS = 3;
+
+  logic [RAM_FIFOS-1:0]      ram_fifo_valid;
+  logic [RAM_FIFOS-1:0][3:0] ram_fifo_data;
+  logic [RAM_FIFOS-1:0]      ram_fifo_ready;
+  logic [RAM_FIFOS-1:0]      ram_fifo_track;
+
+  vtnr_fifo_ram_props #(
+      .WIDTH(4),
+      .DEPTH(2)
+  ) u_ram_fifo_d2 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(ram_fifo_valid[0]),
+      .i_data (ram_fifo_data[0]),
+      .i_ready(ram_fifo_ready[0]),
+      .i_track(ram_fifo_track[0])
+  );
+
+  vtnr_fifo_ram_props #(
+      .WIDTH(4),
+      .DEPTH(3)
+  ) u_ram_fifo_d3 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(ram_fifo_valid[1]),
+      .i_data (ram_fifo_data[1]),
+      .i_ready(ram_fifo_ready[1]),
+      .i_track(ram_fifo_track[1])
+  );
+
+  vtnr_fifo_ram_props #(
+      .WIDTH(4),
+      .DEPTH(16)
+  ) u_ram_fifo_d16 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(ram_fifo_valid[2]),
+      .i_data (ram_fifo_data[2]),
+      .i_ready(ram_fifo_ready[2]),
+      .i_track(ram_fifo_track[2])
+  );
+
   // burst splitter
   logic                    split_req_valid;
   logic [      ADDR_W-1:0] split_req_addr;
@@ -208,6 +252,10 @@ module tb_formal_props;
     fifo_ready          = '0;
     fifo_track          = '0;
     fifo_data           = '0;
+    ram_fifo_valid      = '0;
+    ram_fifo_ready      = '0;
+    ram_fifo_track      = '0;
+    ram_fifo_data       = '0;
     split_req_valid     = 1'b0;
     split_req_addr      = '0;
     split_req_beats     = REQ_BEATS_W'(1);
@@ -244,6 +292,15 @@ module tb_formal_props;
       fifo_ready[i] = chance(pop_pct);
       fifo_track[i] = chance(20);
       fifo_data[i]  = 4'($urandom);
+    end
+  endtask
+
+  task automatic drive_ram_fifos();
+    for (int i = 0; i < RAM_FIFOS; i++) begin
+      ram_fifo_valid[i] = chance(push_pct);
+      ram_fifo_ready[i] = chance(pop_pct);
+      ram_fifo_track[i] = chance(20);
+      ram_fifo_data[i]  = 4'($urandom);
     end
   endtask
 
@@ -358,7 +415,8 @@ module tb_formal_props;
   // ===========================================================================
 
   function automatic int unsigned property_failures();
-    return u_fifo_d1.failures + u_fifo_d3.failures + u_fifo_d4.failures + u_split.failures +
+    return u_fifo_d1.failures + u_fifo_d3.failures + u_fifo_d4.failures +
+        u_ram_fifo_d2.failures + u_ram_fifo_d3.failures + u_ram_fifo_d16.failures + u_split.failures +
         u_arb_small.failures + u_arb_read.failures + u_pool_small.failures +
         u_pool_write.failures + u_slots.failures;
   endfunction
@@ -398,6 +456,7 @@ module tb_formal_props;
       drive_slot_holds();
       #1;
       drive_fifos();
+      drive_ram_fifos();
       drive_split();
       drive_arbs();
       drive_pools();
@@ -412,6 +471,12 @@ module tb_formal_props;
     check_reached(u_fifo_d1.tokens_checked > 10, "tracked tokens through the depth 1 FIFO");
     check_reached(u_fifo_d3.tokens_checked > 10, "tracked tokens through the depth 3 FIFO");
     check_reached(u_fifo_d4.tokens_checked > 10, "tracked tokens through the depth 4 FIFO");
+    check_reached(u_ram_fifo_d2.tokens_checked > 10, "tracked tokens through the depth 2 RAM FIFO");
+    check_reached(u_ram_fifo_d3.tokens_checked > 10, "tracked tokens through the depth 3 RAM FIFO");
+    check_reached(u_ram_fifo_d16.tokens_checked > 10,
+                  "tracked tokens through the depth 16 RAM FIFO");
+    check_reached(u_ram_fifo_d3.full_cycles > 0, "a full depth 3 RAM FIFO");
+    check_reached(u_ram_fifo_d16.full_cycles > 0, "a full depth 16 RAM FIFO");
     check_reached(u_split.requests_done > 100, "completed splitter requests");
     check_reached(u_arb_small.longest_wait == ARB_SMALL - 1, "the longest wait at 3 requesters");
     check_reached(u_arb_read.longest_wait == ARB_READ - 1, "the longest wait at 6 requesters");
@@ -422,6 +487,10 @@ module tb_formal_props;
     $display("seed %0d: fifo tokens %0d %0d %0d, split requests %0d, slot reuses %0d", seed,
              u_fifo_d1.tokens_checked, u_fifo_d3.tokens_checked, u_fifo_d4.tokens_checked,
              u_split.requests_done, u_slots.slot_reuses);
+    $display("seed %0d: RAM fifo tokens %0d %0d %0d, full cycles %0d %0d", seed,
+             u_ram_fifo_d2.tokens_checked, u_ram_fifo_d3.tokens_checked,
+             u_ram_fifo_d16.tokens_checked, u_ram_fifo_d3.full_cycles,
+             u_ram_fifo_d16.full_cycles);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

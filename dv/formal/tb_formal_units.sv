@@ -773,6 +773,8 @@ module tb_formal_units;
     check_reached(u_front.edge_preds > 10, "predictors at the range edge");
     check_reached(u_refine.skipped > 10, "refinement candidates skipped by the mask");
     check_reached(u_refine.costs > 100, "refinement costs");
+    check_reached(u_refine.written > 100, "refined blocks written");
+    check_reached(u_fine.results > 100, "fine search results");
     check_reached(loads > 100, "loaded fine blocks");
     check_reached(u_seq.reuses > 10, "slot reuse by the sequencer");
     check_reached(u_seq.full_refs > 5, "frames with four references");
@@ -784,6 +786,8 @@ module tb_formal_units;
              u_refine.costs);
     $display("seed %0d: loads %0d, slot reuses %0d, four-reference frames %0d", seed, loads,
              u_seq.reuses, u_seq.full_refs);
+    $display("seed %0d: fine results %0d, refined blocks written %0d", seed, u_fine.results,
+             u_refine.written);
     $display("seed %0d: shared pins %0d, released windows %0d", seed, u_cache.shared_pins,
              u_cache.releases);
     if (errors == 0) begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_composer_refine_props.sv : candidate range of the composer refinement
+// vtnr_composer_refine_props.sv : candidate and winner range of the composer refinement
 // =============================================================================
 
 module vtnr_composer_refine_props
@@ -109,22 +109,30 @@ module vtnr_composer_refine_props
 
   assign limit = limit_t'({i_slot_range, 2'b00});
 
-  // predictors clamped by the front, one to three references
+  // a refined slot has one to three references, each predictor clamped by
+  // the front
   always_comb begin
-    slot_legal = !i_slot_ready[o_slot_sel] || (
+    slot_legal = !i_slot_ready[o_slot_sel] || i_slot_bypass || (
         i_slot_range >= RANGE_W'(MIN_RANGE) && i_slot_range <= RANGE_W'(MAX_RANGE) &&
         i_slot_refs >= 3'd1 && i_slot_refs <= 3'(REFINED));
     for (int index = 0; index < REFINED; index++) begin
-      if (i_slot_ready[o_slot_sel] && !vec_within(limit_t'(i_slot_pred[index].x),
-                                                  limit_t'(i_slot_pred[index].y), limit)) begin
+      if (i_slot_ready[o_slot_sel] && !i_slot_bypass && 3'(index) < i_slot_refs &&
+          !vec_within(limit_t'(i_slot_pred[index].x), limit_t'(i_slot_pred[index].y), limit)) begin
         slot_legal = 1'b0;
       end
     end
   end
 
-  assign slot_kept = !hold_r || (i_slot_ready[o_slot_sel] && o_slot_sel == sel_r &&
-      i_slot_range == range_r && i_slot_pred == pred_r && i_slot_refs == refs_r &&
-      i_slot_bypass == bypass_r && i_slot_block16 == block16_r);
+  always_comb begin
+    slot_kept = !hold_r || (i_slot_ready[o_slot_sel] && o_slot_sel == sel_r &&
+        i_slot_range == range_r && i_slot_refs == refs_r && i_slot_bypass == bypass_r &&
+        i_slot_block16 == block16_r);
+    for (int index = 0; index < REFINED; index++) begin
+      if (hold_r && 3'(index) < refs_r && i_slot_pred[index] != pred_r[index]) begin
+        slot_kept = 1'b0;
+      end
+    end
+  end
 
   // a candidate leaves the mask stage with its reference, row and column
   function automatic logic tag_in_range(input logic [5:0] tag);
@@ -142,6 +150,26 @@ module vtnr_composer_refine_props
   assign cost_in_range  = !u_refine.cost_valid_r ||
       vec_within(limit_t'(u_refine.cost_vec_r.x), limit_t'(u_refine.cost_vec_r.y), limit);
   assign issue_in_range = !u_refine.p1_valid_r || tag_in_range(u_refine.p1_tag_r);
+
+  // every reference of a refined block is written with a winner in range
+  logic written_whole;
+  logic written_in_range;
+
+  always_comb begin
+    written_whole    = 1'b1;
+    written_in_range = 1'b1;
+    for (int index = 0; index < REFINED; index++) begin
+      if (u_refine.finish && !i_slot_bypass && 3'(index) < i_slot_refs) begin
+        if (!u_refine.best_valid_r[index]) begin
+          written_whole = 1'b0;
+        end
+        if (!vec_within(limit_t'(u_refine.best_vec_r[index].x),
+                        limit_t'(u_refine.best_vec_r[index].y), limit)) begin
+          written_in_range = 1'b0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Proof form
@@ -168,6 +196,8 @@ module vtnr_composer_refine_props
     if (i_rst_n) begin
       f_issue_in_range : assert (issue_in_range);
       f_cost_in_range : assert (cost_in_range);
+      f_winner_whole : assert (written_whole);
+      f_best_in_range : assert (written_in_range);
     end
   end
 
@@ -178,9 +208,11 @@ module vtnr_composer_refine_props
       assert (3'(u_refine.state_r) == 3'd0 || 3'(u_refine.state_r) == 3'd3 || hold_r);
       if (u_refine.p2_valid_r) begin
         h_p2 : assert (tag_in_range(u_refine.p2_tag_r) && hold_r);
+        h_p2_ref : assert (3'(u_refine.p2_tag_r[5:4]) < i_slot_refs);
       end
       if (u_refine.p1_valid_r) begin
         h_p1 : assert (hold_r);
+        h_p1_ref : assert (3'(u_refine.p1_tag_r[5:4]) < i_slot_refs);
       end
       if (u_refine.cost_valid_r) begin
         h_cost : assert (hold_r);
@@ -237,6 +269,85 @@ module vtnr_composer_refine_props
     always_comb begin
       if (i_rst_n && u_refine.u_sad_array.valid_r[stage]) begin
         h_array : assert (tag_in_range(u_refine.u_sad_array.ctl_r[stage].tag) && hold_r);
+        h_array_ref : assert (3'(u_refine.u_sad_array.ctl_r[stage].tag[5:4]) < i_slot_refs);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Winner helpers
+  // ---------------------------------------------------------------------------
+
+  // The centre candidate of each reference is the predictor itself, which is
+  // within the range, so it is always issued and its cost always returns.
+  logic [REFINED-1:0] centre_done_r;
+  logic [REFINED-1:0] centre_owed;
+  logic               busy;
+
+  assign busy = 3'(u_refine.state_r) != 3'd0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !busy) begin
+      centre_done_r <= '0;
+    end else if (u_refine.issue && u_refine.last_slice && u_refine.col_r == 2'd1 &&
+                 u_refine.row_r == 2'd1) begin
+      centre_done_r[u_refine.ref_r] <= 1'b1;
+    end
+  end
+
+  // a reference whose centre is issued has no winner yet only while one of
+  // its last slices or its cost is in flight
+  always_comb begin
+    for (int index = 0; index < REFINED; index++) begin
+      centre_owed[index] =
+          (u_refine.p1_valid_r && u_refine.p1_last_r && u_refine.p1_tag_r[5:4] == 2'(index)) ||
+          (u_refine.p2_valid_r && u_refine.p2_last_r && u_refine.p2_tag_r[5:4] == 2'(index)) ||
+          (u_refine.cost_valid_r && u_refine.cost_ref_r == 2'(index));
+      for (int stage = 0; stage < SAD_LATENCY; stage++) begin
+        if (u_refine.u_sad_array.valid_r[stage] && u_refine.u_sad_array.ctl_r[stage].last &&
+            u_refine.u_sad_array.ctl_r[stage].tag[5:4] == 2'(index)) begin
+          centre_owed[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      if (3'(u_refine.state_r) == 3'd1 || 3'(u_refine.state_r) == 3'd2) begin
+        h_not_bypass : assert (!i_slot_bypass);
+      end
+      if (3'(u_refine.state_r) == 3'd3) begin
+        h_final_held : assert (hold_r);
+      end
+      if (3'(u_refine.state_r) == 3'd1) begin
+        h_ref_range : assert (3'(u_refine.ref_r) < i_slot_refs);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < REFINED; index++) begin : g_refs
+    always_comb begin
+      if (i_rst_n) begin
+        if (3'(u_refine.state_r) == 3'd1 && (2'(index) < u_refine.ref_r ||
+            (2'(index) == u_refine.ref_r && (u_refine.row_r == 2'd2 ||
+             (u_refine.row_r == 2'd1 && u_refine.col_r == 2'd2))))) begin
+          h_centre_passed : assert (centre_done_r[index]);
+        end
+        if (3'(u_refine.state_r) == 3'd2 && 3'(index) < i_slot_refs) begin
+          h_centre_drained : assert (centre_done_r[index]);
+        end
+        if (3'(u_refine.state_r) == 3'd3 && !i_slot_bypass && 3'(index) < i_slot_refs) begin
+          h_final_winner : assert (u_refine.best_valid_r[index]);
+        end
+        if (busy && centre_done_r[index]) begin
+          h_centre_owed : assert (u_refine.best_valid_r[index] || centre_owed[index]);
+        end
+        if (busy && u_refine.best_valid_r[index]) begin
+          h_best_range :
+          assert (vec_within(limit_t'(u_refine.best_vec_r[index].x),
+                             limit_t'(u_refine.best_vec_r[index].y), limit));
+        end
       end
     end
   end
@@ -258,6 +369,7 @@ module vtnr_composer_refine_props
   int unsigned failures = 0;
   int unsigned costs = 0;
   int unsigned skipped = 0;
+  int unsigned written = 0;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && u_refine.cost_valid_r) begin
@@ -265,6 +377,9 @@ module vtnr_composer_refine_props
     end
     if (i_rst_n && 3'(u_refine.state_r) == 3'd1 && !u_refine.cand_ok) begin
       skipped <= skipped + 1;
+    end
+    if (i_rst_n && u_refine.finish && !i_slot_bypass) begin
+      written <= written + 1;
     end
   end
 
@@ -284,6 +399,14 @@ module vtnr_composer_refine_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cost_in_range)
   else fail($sformatf("cost vector (%0d, %0d) outside the range", u_refine.cost_vec_r.x,
                       u_refine.cost_vec_r.y));
+
+  a_winner_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) written_whole)
+  else fail("refined block written without a winner for every reference");
+
+  a_best_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) written_in_range)
+  else fail("refined block written with a winner outside the range");
 
   function automatic void fail(string what);
     failures++;

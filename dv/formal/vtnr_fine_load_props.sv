@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_fine_load_props.sv : centre clamp and first mask of the fine loader
+// vtnr_fine_load_props.sv : centre, first mask and hand-over of the fine loader
 // =============================================================================
 
 module vtnr_fine_load_props
@@ -70,13 +70,12 @@ module vtnr_fine_load_props
   // Search settings of the loaded block
   // ===========================================================================
 
-  logic [NUM_CTX-1:0][RANGE_W-1:0] range_r;
-  logic [RANGE_W-1:0]              block_range_r;
-  logic                            ranges_legal;
-  logic                            take_legal;
-  logic                            centre_match;
-  logic                            mask_match;
-  logic                            settled_r;
+  logic [RANGE_W-1:0] block_range_r;
+  logic               accept_legal;
+  logic               take_legal;
+  logic               centre_match;
+  logic               mask_match;
+  logic               settled_r;
 
   function automatic centre_t clamp(input vec_comp_t coarse, input logic [RANGE_W-1:0] range);
     limit_t scaled;
@@ -90,25 +89,40 @@ module vtnr_fine_load_props
   endfunction
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      range_r[c] <= i_ctx_table[c].cfg.search_range;
-    end
     if (i_desc_valid && o_desc_ready) begin
       block_range_r <= i_ctx_table[i_desc.ctx].cfg.search_range;
     end
   end
 
-  always_comb begin
-    ranges_legal = 1'b1;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (i_ctx_table[c].cfg.search_range < RANGE_W'(MIN_RANGE) ||
-          i_ctx_table[c].cfg.search_range > RANGE_W'(MAX_RANGE)) begin
-        ranges_legal = 1'b0;
-      end
+  // the context of an accepted block has a range of 4 to 16
+  assign accept_legal = !(i_desc_valid && o_desc_ready) || (
+      i_ctx_table[i_desc.ctx].cfg.search_range >= RANGE_W'(MIN_RANGE) &&
+      i_ctx_table[i_desc.ctx].cfg.search_range <= RANGE_W'(MAX_RANGE));
+
+  assign take_legal = !i_take || o_done;
+
+  // responses answer requests of the block in hand
+  localparam int unsigned ROW_COUNT_W = $clog2(MAX_BLOCK) + 1;
+
+  logic [ROW_COUNT_W-1:0] lb_rsp_count_r;
+  logic                   lb_rsp_legal;
+  logic                   cache_rsp_legal;
+  logic                   done_settled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_desc_valid && o_desc_ready)) begin
+      lb_rsp_count_r <= '0;
+    end else if (i_lb_rsp_valid) begin
+      lb_rsp_count_r <= lb_rsp_count_r + 1'b1;
     end
   end
 
-  assign take_legal = !i_take || o_done;
+  assign lb_rsp_legal = !i_lb_rsp_valid || (u_load.busy_r && lb_rsp_count_r < u_load.lb_sent_r);
+  assign cache_rsp_legal = !i_cache_rsp_valid ||
+      (u_load.busy_r && u_load.has_ref_r && u_load.rcv_count_r < u_load.cache_sent_r);
+
+  // a block is handed over only with its centre and first mask in place
+  assign done_settled = !o_done || (u_load.setup_r && settled_r);
 
   // Once the block is set up, the centre is four times the coarse vector
   // clamped to the range, and a cycle later the first mask follows it.
@@ -143,14 +157,11 @@ module vtnr_fine_load_props
     if (!started_r) begin
       assume (!i_rst_n);
     end
-    assume (ranges_legal);
-    if (started_r) begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        assume (i_ctx_table[c].cfg.search_range == range_r[c]);
-      end
-    end
     if (i_rst_n) begin
+      assume (accept_legal);
       assume (take_legal);
+      assume (lb_rsp_legal);
+      assume (cache_rsp_legal);
     end
   end
 
@@ -158,11 +169,26 @@ module vtnr_fine_load_props
     if (i_rst_n) begin
       f_centre_clamp : assert (centre_match);
       f_first_mask : assert (mask_match);
+      f_done_settled : assert (done_settled);
       if (u_load.busy_r) begin
         h_range : assert (u_load.search_r.range == block_range_r);
       end
       h_setup : assert (!u_load.setup_r || u_load.busy_r);
       h_settled : assert (!settled_r || u_load.setup_r || !u_load.busy_r);
+
+      // lines in the deviation pipeline, counted against the responses
+      h_idle_quiet :
+      assert (u_load.busy_r || (!u_load.line_valid_r && !u_load.abs_valid_r && !u_load.sum_valid_r));
+      if (u_load.busy_r) begin
+        h_lines :
+        assert (32'(u_load.dev_lines_r) + 32'(u_load.line_valid_r) + 32'(u_load.abs_valid_r) +
+                32'(u_load.sum_valid_r) == 32'(lb_rsp_count_r));
+        h_sent : assert (lb_rsp_count_r <= u_load.lb_sent_r &&
+                         u_load.lb_sent_r <= u_load.block_lines);
+      end
+      if (u_load.busy_r && u_load.lb_sent_r != '0) begin
+        h_sent_settled : assert (u_load.setup_r && settled_r);
+      end
     end
   end
 
@@ -171,6 +197,7 @@ module vtnr_fine_load_props
       c_clamped :
       cover (settled_r && u_load.busy_r && o_search.cx == CENTRE_W'(o_search.range) &&
              o_search.range == RANGE_W'(MIN_RANGE) && o_desc.coarse.x == VEC_W'(2));
+      c_handover : cover (o_done && i_take);
     end
   end
 `else
@@ -181,9 +208,17 @@ module vtnr_fine_load_props
 
   int unsigned failures = 0;
 
-  m_ranges_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ranges_legal)
-  else fail("testbench set a range outside 4 to 16");
+  m_accept_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_legal)
+  else fail("testbench gave a block whose range lies outside 4 to 16");
+
+  m_lb_rsp_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lb_rsp_legal)
+  else fail("testbench answered a line read that was not requested");
+
+  m_cache_rsp_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cache_rsp_legal)
+  else fail("testbench answered a window read that was not requested");
 
   m_take_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_legal)
@@ -196,6 +231,10 @@ module vtnr_fine_load_props
   a_first_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_match)
   else fail("first mask differs from the centre and range");
+
+  a_done_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_settled)
+  else fail("block handed over before its setup settled");
 
   function automatic void fail(string what);
     failures++;

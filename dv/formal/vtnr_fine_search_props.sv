@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_fine_search_props.sv : vector range properties of the fine search
+// vtnr_fine_search_props.sv : candidates, window offsets and winner of the fine search
 // =============================================================================
 
 module vtnr_fine_search_props
@@ -75,6 +75,46 @@ module vtnr_fine_search_props
 
   assign cand_in_range   = !u_search.cand_valid_r || vec_within(u_search.cand_vec_r, limit);
 
+  // range of each candidate in flight, carried beside it through the
+  // candidate register, the array input and the five array stages
+  localparam int unsigned FLIGHT = SAD_LATENCY + 2;
+
+  logic [FLIGHT-1:0][RANGE_W-1:0] flight_range;
+  logic [FLIGHT-1:1][RANGE_W-1:0] flight_range_r;
+
+  always_ff @(posedge i_clk) begin
+    flight_range_r[1] <= range_r;
+    for (int p = 2; p < FLIGHT; p++) begin
+      flight_range_r[p] <= flight_range_r[p-1];
+    end
+  end
+
+  always_comb begin
+    flight_range[0] = range_r;
+    for (int p = 1; p < FLIGHT; p++) begin
+      flight_range[p] = flight_range_r[p];
+    end
+  end
+
+  // winner against the range of its own block
+  logic [RANGE_W-1:0] result_range_r;
+  logic               result_in_range;
+  logic               offset_in_window;
+
+  always_ff @(posedge i_clk) begin
+    if (u_search.sad_valid) begin
+      result_range_r <= flight_range[FLIGHT-1];
+    end
+  end
+
+  assign result_in_range = !u_search.result_valid_r ||
+      vec_within(u_search.best_vec_r, limit_t'({result_range_r, 2'b00}));
+
+  // integer offset of every issued candidate within the loaded window
+  assign offset_in_window = !u_search.issue || (
+      u_search.offset_x >= 0 && u_search.offset_x <= 8'(MAX_SHIFT) &&
+      u_search.offset_y >= 0 && u_search.offset_y <= 8'(MAX_SHIFT));
+
   // ===========================================================================
   // Proof form
   // ===========================================================================
@@ -98,6 +138,8 @@ module vtnr_fine_search_props
   always_comb begin
     if (i_rst_n) begin
       f_cand_in_range : assert (cand_in_range);
+      f_result_in_range : assert (result_in_range);
+      f_offset_in_window : assert (offset_in_window);
     end
   end
 
@@ -107,16 +149,12 @@ module vtnr_fine_search_props
 
   // Candidates in flight, youngest first: candidate register, array input and
   // the five array stages. Every stage moves each cycle.
-  localparam int unsigned FLIGHT = SAD_LATENCY + 2;
-
   logic      [FLIGHT-1:0] flight_valid;
   logic      [FLIGHT-1:0] flight_last;
   cand_tag_t [FLIGHT-1:0] flight_tag;
   logic      [FLIGHT-1:0] flight_first_last;
   logic      [FLIGHT-1:0] flight_round_open;
   logic      [FLIGHT-1:0] flight_ordered;
-  logic [FLIGHT-1:0][RANGE_W-1:0] flight_range;
-  logic [FLIGHT-1:1][RANGE_W-1:0] flight_range_r;
   logic [FLIGHT-1:0]              flight_in_range;
   logic [FLIGHT-1:0]              flight_current;
   logic [FLIGHT-1:0]              flight_behind;
@@ -125,19 +163,7 @@ module vtnr_fine_search_props
   logic                           best_stale_r;
   logic                           best_write;
 
-  // range of each candidate in flight, carried beside it
-  always_ff @(posedge i_clk) begin
-    flight_range_r[1] <= range_r;
-    for (int p = 2; p < FLIGHT; p++) begin
-      flight_range_r[p] <= flight_range_r[p-1];
-    end
-  end
-
   always_comb begin
-    flight_range[0] = range_r;
-    for (int p = 1; p < FLIGHT; p++) begin
-      flight_range[p] = flight_range_r[p];
-    end
     for (int p = 0; p < FLIGHT; p++) begin
       flight_in_range[p] = !flight_valid[p] ||
           vec_within(flight_tag[p].vec, limit_t'({flight_range[p], 2'b00}));
@@ -300,6 +326,144 @@ module vtnr_fine_search_props
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Winner and offset helpers
+  // ---------------------------------------------------------------------------
+
+  // The winner register keeps the range of the block that last wrote it.
+  // The second and third rounds start from the winner so far, which lies
+  // within 8 and 10 quarter pixels of four times the centre, so their
+  // candidates stay inside the window.
+  localparam logic [GRID_N-1:0] INNER_MASK = grid_mask(5'b01110, 5'b01110);
+
+  logic [RANGE_W-1:0] best_range_r;
+  logic               best_written_r;
+  logic               best_update;
+  logic [FLIGHT-1:0]  flight_round_near;
+  logic [FLIGHT-1:0]  flight_stale_range;
+  logic [FLIGHT-1:0]  flight_first;
+  logic [FLIGHT-1:0]  flight_block_last;
+  logic [FLIGHT-1:0]  flight_after_last;
+  logic [FLIGHT-1:0]  flight_ends_apart;
+  logic [FLIGHT-1:0]  flight_last_closes;
+  logic [FLIGHT-1:0]  flight_slice_next;
+
+  assign best_update = u_search.sad_valid && (u_search.sad_tag.block_first || u_search.better);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_written_r <= 1'b0;
+    end else if (best_update) begin
+      best_written_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (best_update) begin
+      best_range_r <= flight_range[FLIGHT-1];
+    end
+  end
+
+  function automatic int round_bound(input logic [1:0] round);
+    case (round)
+      2'd0:    return 8;
+      2'd1:    return 10;
+      default: return 11;
+    endcase
+  endfunction
+
+  function automatic logic near_centre(input vec_t vec, input int bound);
+    wide_vec_t x;
+    wide_vec_t y;
+    x = wide_vec_t'(vec.x) - (wide_vec_t'(u_search.cfg_r.cx) <<< 2);
+    y = wide_vec_t'(vec.y) - (wide_vec_t'(u_search.cfg_r.cy) <<< 2);
+    return (x <= wide_vec_t'(bound)) && (x >= -wide_vec_t'(bound)) &&
+        (y <= wide_vec_t'(bound)) && (y >= -wide_vec_t'(bound));
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < FLIGHT; p++) begin
+      flight_first[p]      = flight_tag[p].block_first;
+      flight_block_last[p] = flight_tag[p].block_last;
+      flight_round_near[p] = !flight_valid[p] || (best_stale_r && !flight_behind[p]) ||
+          near_centre(flight_tag[p].vec, round_bound(u_search.round_r));
+
+      // a candidate younger than a block's last one belongs to a later block
+      flight_after_last[p] = 1'b1;
+      for (int q = p + 1; q < FLIGHT; q++) begin
+        if (flight_valid[p] && !flight_behind[p] && flight_valid[q] && flight_block_last[q]) begin
+          flight_after_last[p] = 1'b0;
+        end
+      end
+
+      // the first and last results of one block are never in flight together
+      flight_ends_apart[p] = 1'b1;
+      for (int q = p + 1; q < FLIGHT; q++) begin
+        if (flight_valid[p] && flight_block_last[p] && flight_valid[q] && flight_first[q]) begin
+          flight_ends_apart[p] = 1'b0;
+        end
+      end
+
+      // the search stays idle behind a block's last candidate until the next
+      // block's first candidate is issued
+      flight_last_closes[p] = !flight_valid[p] || !flight_block_last[p] || !u_search.active_r;
+      for (int q = 0; q < p; q++) begin
+        if (flight_valid[q] && flight_first[q]) begin
+          flight_last_closes[p] = 1'b1;
+        end
+      end
+
+      flight_stale_range[p] = !flight_valid[p] || flight_behind[p] ||
+          (best_written_r && flight_range[p] == best_range_r);
+    end
+
+    // the slices of one candidate follow each other without a gap
+    flight_slice_next[0] = 1'b1;
+    for (int p = 1; p < FLIGHT; p++) begin
+      flight_slice_next[p] = !flight_valid[p] || flight_last[p] ||
+          (flight_valid[p-1] && flight_first[p-1] == flight_first[p]);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_unseen_empty : assert (block_seen_r || flight_valid == '0);
+      h_first_not_last : assert ((flight_valid & flight_first & flight_block_last) == '0);
+      h_last_then_first : assert (&flight_after_last);
+      h_ends_apart : assert (&flight_ends_apart);
+      h_last_closes : assert (&flight_last_closes);
+      h_slice_next : assert (&flight_slice_next);
+      if (flight_valid[0] && !flight_last[0]) begin
+        h_slice_issue :
+        assert (u_search.active_r && !u_search.waiting_r && u_search.first_r == flight_first[0]);
+      end
+      h_best_own :
+      assert (!best_written_r || vec_within(u_search.best_vec_r, limit_t'({best_range_r, 2'b00})));
+      h_result_range :
+      assert (!u_search.result_valid_r || (best_written_r && result_range_r == best_range_r));
+      if (block_seen_r && !best_stale_r) begin
+        h_best_current : assert (best_written_r && best_range_r == range_r);
+        h_best_round : assert (near_centre(u_search.best_vec_r, round_bound(u_search.round_r)));
+      end
+      if (best_stale_r) begin
+        h_stale_range : assert (&flight_stale_range);
+      end
+      if (block_seen_r) begin
+        h_flight_round : assert (&flight_round_near);
+      end
+      if (u_search.active_r && !u_search.waiting_r) begin
+        if (u_search.round_r == 2'd0) begin
+          h_base_centre :
+          assert (u_search.base_r.x == VEC_W'(u_search.cfg_r.cx) <<< 2 &&
+                  u_search.base_r.y == VEC_W'(u_search.cfg_r.cy) <<< 2);
+        end else begin
+          h_base_round : assert (near_centre(u_search.base_r, round_bound(u_search.round_r - 1'b1)));
+          h_mask_inner : assert ((u_search.mask_r & ~INNER_MASK) == '0);
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
       c_edge_min :
@@ -338,6 +502,16 @@ module vtnr_fine_search_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_in_range)
   else fail($sformatf("candidate (%0d, %0d) outside range %0d", u_search.cand_vec_r.x,
                       u_search.cand_vec_r.y, range_r));
+
+  a_result_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_in_range)
+  else fail($sformatf("winner (%0d, %0d) outside range %0d", u_search.best_vec_r.x,
+                      u_search.best_vec_r.y, result_range_r));
+
+  a_offset_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offset_in_window)
+  else fail($sformatf("candidate offset (%0d, %0d) outside the window", u_search.offset_x,
+                      u_search.offset_y));
 
   function automatic void fail(string what);
     failures++;
