@@ -217,6 +217,8 @@ module tb_top;
   `include "tb_unit_waits.svh"
   `include "tb_coverage.svh"
   `include "tb_tests_motion_random.svh"
+  `include "tb_tests_config_random.svh"
+  `include "tb_tests_fault_random.svh"
 
   // ===========================================================================
   // Test selection
