@@ -83,13 +83,21 @@ gate:
 # Tests
 # =============================================================================
 
-test: test-model test-sim test-four-state
+# The benches are built for coverage and every run leaves its data file, which
+# make coverage takes instead of running the test again. The four-state runs
+# share the jobs of test-sim. Every bench compiles the same runtime library,
+# which the compiler cache (where installed) compiles once.
+TEST_CACHE ?= $(shell command -v ccache)
+
+test: test-model test-sim
 
 test-sim:
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS)
+	OBJCACHE=$(TEST_CACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache \
+	  $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build-dir $(BUILD)/sim --coverage \
+	  --four-state "$(SIM4_CMD)" --random-start "$(SIM4_RANDOM_START)"
 
 test-four-state:
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build-dir $(BUILD)/sim4 \
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build-dir $(BUILD)/sim4 --lists '' \
 	  --four-state "$(SIM4_CMD)" --random-start "$(SIM4_RANDOM_START)"
 
 test-model:

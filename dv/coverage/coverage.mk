@@ -10,6 +10,8 @@ COVERAGE_FILTER   ?= ^(?!top_tput_)
 
 .PHONY: coverage
 
+# The benches and data files are those of make test, so a run that make test
+# made with the same command and binary is not repeated.
 coverage:
 	$(PYTHON) $(COVERAGE_DIR)/run_coverage.py --jobs $(COVERAGE_JOBS) --build-dir $(BUILD)/coverage \
-	  --filter '$(COVERAGE_FILTER)' $(addprefix --plusarg ,$(COVERAGE_PLUSARGS))
+	  --bench-dir $(BUILD)/sim --filter '$(COVERAGE_FILTER)' $(addprefix --plusarg ,$(COVERAGE_PLUSARGS))

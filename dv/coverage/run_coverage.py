@@ -3,7 +3,8 @@
 # run_coverage.py : coverage run over every listed test
 # =============================================================================
 """Builds the listed benches with line and user coverage, runs every test into
-its own data file, merges the files and reads the coverage tool's own totals.
+its own data file (or takes the file that the test run left for the same
+command and binary), merges the files and reads the coverage tool's own totals.
 
 Fails on a bench that does not build, a test outside dv/tests/known_issues.txt
 that fails or leaves no data file, a merge or report that cannot be made, a
@@ -12,9 +13,6 @@ and a covergroup bin with no hit.
 """
 
 import argparse
-import collections
-import concurrent.futures
-import os
 import pathlib
 import re
 import subprocess
@@ -26,9 +24,6 @@ sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 
 import run_tests  # noqa: E402  same lists, flags and build as the test runner
 
-CONFIG = "dv/coverage/coverage.vlt"
-# Ungrouped output spreads the largest bench over every job.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-groups", "0", CONFIG]
 TARGETS = {"line": 90.0, "branch": 90.0}
 
 SUMMARY_ROW = re.compile(r"^\s+(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
@@ -39,43 +34,21 @@ NAME_ROW = re.compile(r"^  (\S.*?)\s*$")
 # Build and run
 # =============================================================================
 
-# Benches are built side by side, the one with the most tests with every job
-# and the others with one, as in the test runner. Tests start after the last
-# build, so that no test runs beside a build.
-def build_and_run(tests, build_dir, data_dir, log_dir, jobs, timeout):
-    by_bench = collections.defaultdict(list)
-    for test in tests:
-        by_bench[(test[1], test[2])].append(test)
-    largest = max(by_bench, key=lambda bench: len(by_bench[bench]))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        builds = {bench: pool.submit(run_tests.build, *bench, build_dir,
-                                     jobs if bench == largest else 1, COVERAGE_FLAGS)
-                  for bench in sorted(by_bench, key=lambda bench: -len(by_bench[bench]))}
-    outcomes = []
-    failed_builds = []
-    commands = []
-
-    for bench, build in builds.items():
-        ok, binary, log = build.result()
-        if not ok:
-            failed_builds.append(bench)
-            print(f"BUILD FAILED {bench[1]} ({bench[0]}), see {log.relative_to(ROOT)}")
-            outcomes += [(test[0], False, "build", 0.0, None) for test in by_bench[bench]]
-            continue
-        for name, _, _, plusargs in by_bench[bench]:
-            data = data_dir / f"{name}.dat"
-            data.unlink(missing_ok=True)
-            commands.append((name, data, [str(binary), "+verilator+rand+reset+2", *plusargs,
-                                          f"+verilator+coverage+file+{data}"]))
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        runs = {pool.submit(run_tests.run, name, command, log_dir, timeout): data
-                for name, data, command in commands}
-        for future in concurrent.futures.as_completed(runs):
-            name, passed, code, seconds, _ = future.result()
-            data = runs[future]
-            outcomes.append((name, passed, code, seconds, data if data.exists() else None))
-    return sorted(outcomes), failed_builds
+# The benches are built and run as in the test runner, in its folder. A test
+# that the test run left with a record of the same command and binary is not
+# run again, because its data file would come out the same.
+def build_and_run(tests, bench_dir, jobs, timeout):
+    data_dir = bench_dir / "data"
+    data_dir.mkdir(parents=True, exist_ok=True)
+    outcomes, failed_builds, reused = run_tests.schedule(
+        tests, bench_dir, bench_dir / "logs", jobs, timeout, run_tests.COVERAGE_FLAGS,
+        data_dir, reuse=True)
+    rows = []
+    for name, passed, code, seconds, _ in sorted(outcomes):
+        data = data_dir / f"{name}.dat"
+        rows.append((name, passed, code, seconds, data if code != "build" and data.exists()
+                     else None))
+    return rows, failed_builds, reused
 
 
 # =============================================================================
@@ -166,7 +139,8 @@ def read_unhit_bins():
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build-dir", default="build/coverage")
+    parser.add_argument("--build-dir", default="build/coverage", help="merged data and reports")
+    parser.add_argument("--bench-dir", default="build/sim", help="benches, logs and data files")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--filter", default="", help="regular expression on test names")
@@ -182,13 +156,11 @@ def main():
         sys.exit("no test selected")
     known = run_tests.read_known()
     build_dir = ROOT / args.build_dir
-    log_dir = build_dir / "logs"
-    data_dir = build_dir / "data"
-    log_dir.mkdir(parents=True, exist_ok=True)
-    data_dir.mkdir(parents=True, exist_ok=True)
+    bench_dir = ROOT / args.bench_dir
+    build_dir.mkdir(parents=True, exist_ok=True)
+    (bench_dir / "logs").mkdir(parents=True, exist_ok=True)
 
-    outcomes, failed_builds = build_and_run(tests, build_dir, data_dir, log_dir, args.jobs,
-                                            args.timeout)
+    outcomes, failed_builds, reused = build_and_run(tests, bench_dir, args.jobs, args.timeout)
     problems = [f"{bench[1]} did not build" for bench in failed_builds]
 
     # test outcomes
@@ -262,8 +234,8 @@ def main():
             elif all(bins[name][0] > 0 for name in matches):
                 print(f"  listed bin {key} is hit, its entry can be removed")
 
-    print(f"\ncoverage run: {len(outcomes)} tests, {len(files)} data files, "
-          f"{(time.time() - start) / 60:.1f} min")
+    print(f"\ncoverage run: {len(outcomes)} tests, {len(files)} data files "
+          f"({len(reused)} from the test run), {(time.time() - start) / 60:.1f} min")
     for problem in problems:
         print(f"coverage: {problem}")
     sys.exit(1 if problems else 0)

@@ -10,16 +10,24 @@ Tests named in dv/tests/known_issues.txt run and are reported, but their
 failure does not fail the run. A known-issue test that passes is reported
 so that its entry can be removed.
 
-With --four-state CMD the tests of dv/tests/four_state.lst run in a
-four-state simulator instead: CMD is the simulator's command, and a
-+random_start word in a line is replaced by the words of --random-start.
+With --four-state CMD the tests of dv/tests/four_state.lst run as well, in a
+four-state simulator: CMD is the simulator's command, and a +random_start
+word in a line is replaced by the words of --random-start. An empty --lists
+leaves out the other lists.
+
+With --coverage the benches are built with line and user coverage and every
+test writes its own data file, which the coverage run can take instead of
+running the test again.
 """
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
 import pathlib
 import re
+import statistics
 import subprocess
 import sys
 import time
@@ -27,6 +35,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 LIST_DIR = ROOT / "dv" / "tests"
 KNOWN = LIST_DIR / "known_issues.txt"
+SECONDS = ROOT / "dv" / "scripts" / "test_seconds.tsv"
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
@@ -34,6 +43,9 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-O2",
 ]
+# Ungrouped output spreads the largest bench over every job.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-groups", "0",
+                  "dv/coverage/coverage.vlt"]
 
 
 def read_lists(pattern, paths, extra_plusargs=()):
@@ -79,6 +91,14 @@ def build(flist, top, build_dir, jobs, extra):
     return result.returncode == 0, obj / f"V{top}", log
 
 
+def build_failed(bench, log):
+    """Prints the end of the build log, so that the cause shows in the CI output."""
+    print(f"BUILD FAILED {bench[1]} ({bench[0]}), last lines of {os.path.relpath(log, ROOT)}:")
+    lines = log.read_text(errors="replace").splitlines()[-30:] if log.exists() else []
+    for line in lines or ["(no build log)"]:
+        print(f"  | {line}")
+
+
 def run(name, command, log_dir, timeout):
     log = log_dir / f"{name}.log"
     start = time.time()
@@ -97,6 +117,143 @@ def run(name, command, log_dir, timeout):
     return name, passed, code, time.time() - start, results
 
 
+# =============================================================================
+# Scheduling
+# =============================================================================
+
+# Seconds of every test and build from dv/scripts/test_seconds.tsv where it
+# is present, and from the last run in this folder. They only set the order of
+# the work.
+def read_seconds(build_dir):
+    seconds = {}
+    for path in (SECONDS, build_dir / "seconds.tsv"):
+        if path.exists():
+            for line in path.read_text().splitlines():
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    seconds[fields[0]] = float(fields[1])
+    return seconds
+
+
+def write_seconds(build_dir, measured):
+    seconds = read_seconds(build_dir) | measured
+    rows = ["# seconds of each test and build, written by dv/scripts/run_tests.py"]
+    rows += [f"{name:48} {value:8.1f}" for name, value in sorted(seconds.items())]
+    (build_dir / "seconds.tsv").write_text("\n".join(rows) + "\n")
+
+
+def run_stamp(data):
+    return data.with_suffix(".json")
+
+
+def binary_stamp(binary):
+    return hashlib.sha256(binary.read_bytes()).hexdigest()
+
+
+# The benches and runs share the jobs. The ready task that heads the longest
+# chain of work goes first, a build with its longest test, so the top-level
+# bench builds first and its long runs start as soon as it is done. The bench
+# with the most tests gets every job for its build, the others build with one.
+# With data_dir each run writes its coverage data there, and with reuse a run
+# whose record matches the command and the binary is taken as it stands.
+def schedule(tests, build_dir, log_dir, jobs, timeout, flags, data_dir=None, reuse=False,
+             plain_runs=()):
+    seconds = read_seconds(build_dir)
+    benches = {}
+    for test in tests:
+        benches.setdefault((test[1], test[2]), []).append(test)
+    largest = max(benches, key=lambda bench: len(benches[bench]), default=None)
+
+    def estimate(name, bench):
+        known = [seconds[test[0]] for test in benches[bench] if test[0] in seconds]
+        return seconds.get(name, statistics.median(known) if known else 60.0)
+
+    ready = [((seconds.get(build_key(*bench), 120.0)
+               + max(estimate(test[0], bench) for test in benches[bench]), len(benches[bench])),
+              "build", bench)
+             for bench in benches]
+    ready += [((seconds.get(name, 60.0), 0), "run", (name, command, None, None))
+              for name, command in plain_runs]
+    outcomes, failed_builds, reused, measured, running = [], [], [], {}, {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while ready or running:
+            ready.sort(key=lambda task: task[0])
+            while ready and len(running) < jobs:
+                _, kind, item = ready.pop()
+                if kind == "build":
+                    future = pool.submit(build, *item, build_dir,
+                                         jobs if item == largest else 1, flags)
+                else:
+                    future = pool.submit(run, item[0], item[1], log_dir, timeout)
+                running[future] = (kind, item, time.time())
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item, start = running.pop(future)
+                if kind == "run":
+                    outcome = future.result()
+                    outcomes.append(outcome)
+                    measured[outcome[0]] = outcome[3]
+                    if item[2]:
+                        run_stamp(item[2]).write_text(json.dumps(
+                            {"command": item[1], "binary": item[3], "outcome": outcome}))
+                    continue
+                ok, binary, log = future.result()
+                if ok:
+                    # A build with nothing to do keeps the time of the last full one.
+                    key = build_key(*item)
+                    measured[key] = max(time.time() - start, seconds.get(key, 0.0))
+                    print(f"built {item[1]} in {time.time() - start:.0f} s")
+                else:
+                    build_failed(item, log)
+                    failed_builds.append(item)
+                    outcomes += [(test[0], False, "build", 0.0, []) for test in benches[item]]
+                    continue
+                stamp = binary_stamp(binary)
+                for name, _, _, plusargs in benches[item]:
+                    command = [str(binary), "+verilator+rand+reset+2", *plusargs]
+                    data = None
+                    if data_dir:
+                        data = data_dir / f"{name}.dat"
+                        command.append(f"+verilator+coverage+file+{data}")
+                        record = read_stamp(data, command, stamp, timeout) if reuse else None
+                        if record:
+                            outcomes.append(tuple(record))
+                            reused.append(name)
+                            continue
+                        data.unlink(missing_ok=True)
+                        run_stamp(data).unlink(missing_ok=True)
+                    ready.append(((estimate(name, item), 0), "run", (name, command, data, stamp)))
+    write_seconds(build_dir, measured)
+    return outcomes, failed_builds, reused
+
+
+def read_stamp(data, command, stamp, timeout):
+    try:
+        record = json.loads(run_stamp(data).read_text())
+    except (OSError, ValueError):
+        return None
+    if (record.get("command") != command or record.get("binary") != stamp
+            or not data.exists() or record["outcome"][3] >= timeout):
+        return None
+    return record["outcome"]
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def four_state_tests(args):
+    tests = []
+    for name, flist, top, plusargs in read_lists(args.filter, [LIST_DIR / "four_state.lst"],
+                                                 args.plusarg):
+        words = []
+        for word in plusargs:
+            words += args.random_start.split() if word == "+random_start" else [word]
+        tests.append((name, [*args.four_state.split(), "-f", flist, "--top", top, *words]))
+    return tests
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default="", help="regular expression on test names")
@@ -106,78 +263,30 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--plusarg", action="append", default=[],
                         help="plusarg added to every selected test")
+    parser.add_argument("--coverage", action="store_true",
+                        help="coverage builds, one data file a test")
+    parser.add_argument("--lists", default="*.list", help="test lists in dv/tests")
     parser.add_argument("--four-state", default="", help="four-state simulator command")
     parser.add_argument("--random-start", default="", help="options for a random start state")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
 
-    if args.four_state:
-        tests = read_lists(args.filter, [LIST_DIR / "four_state.lst"], args.plusarg)
-    else:
-        tests = read_lists(args.filter, sorted(LIST_DIR.glob("*.list")), args.plusarg)
-    if not tests:
+    lists = sorted(LIST_DIR.glob(args.lists)) if args.lists else []
+    tests = read_lists(args.filter, lists, args.plusarg)
+    four_state = four_state_tests(args) if args.four_state else []
+    if not tests and not four_state:
         sys.exit("no test selected")
-    known = read_known()
     build_dir = ROOT / args.build_dir
     log_dir = build_dir / "logs"
+    data_dir = build_dir / "data" if args.coverage else None
     log_dir.mkdir(parents=True, exist_ok=True)
-    extra = [f"+define+{d}" for d in args.define]
+    if data_dir:
+        data_dir.mkdir(exist_ok=True)
+    flags = [f"+define+{d}" for d in args.define] + (COVERAGE_FLAGS if args.coverage else [])
 
-    if args.four_state:
-        outcomes = run_four_state(tests, args, log_dir)
-    else:
-        outcomes = run_two_state(tests, args, build_dir, log_dir, extra)
-    report(outcomes, known, log_dir)
-
-
-def run_four_state(tests, args, log_dir):
-    outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for name, flist, top, plusargs in tests:
-            words = []
-            for word in plusargs:
-                words += args.random_start.split() if word == "+random_start" else [word]
-            command = [*args.four_state.split(), "-f", flist, "--top", top, *words]
-            futures.append(pool.submit(run, name, command, log_dir, args.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            outcomes.append(future.result())
-    return outcomes
-
-
-def run_two_state(tests, args, build_dir, log_dir, extra):
-    # one build per bench
-    benches = sorted({(t[1], t[2]) for t in tests})
-    binaries = {}
-    failed_builds = set()
-    # The bench with the most tests is the largest build and gates the most
-    # runs, so it gets every job and the others build beside it with one.
-    uses = {b: sum(1 for t in tests if (t[1], t[2]) == b) for b in benches}
-    largest = max(benches, key=lambda b: uses[b])
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(build, f, t, build_dir, args.jobs if (f, t) == largest else 1,
-                               extra): (f, t)
-                   for f, t in benches}
-        for future in concurrent.futures.as_completed(futures):
-            ok, binary, log = future.result()
-            key = futures[future]
-            binaries[key] = binary
-            if not ok:
-                failed_builds.add(key)
-                print(f"BUILD FAILED {key[1]} ({key[0]}), see {os.path.relpath(log, ROOT)}")
-
-    # runs
-    outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for name, flist, top, plusargs in tests:
-            if (flist, top) in failed_builds:
-                outcomes.append((name, False, "build", 0.0, []))
-                continue
-            command = [str(binaries[(flist, top)]), "+verilator+rand+reset+2", *plusargs]
-            futures.append(pool.submit(run, name, command, log_dir, args.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            outcomes.append(future.result())
-    return outcomes
+    outcomes, _, _ = schedule(tests, build_dir, log_dir, args.jobs, args.timeout, flags,
+                              data_dir, plain_runs=four_state)
+    report(outcomes, read_known(), log_dir)
 
 
 def report(outcomes, known, log_dir):
