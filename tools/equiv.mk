@@ -9,16 +9,21 @@
 # vtnr_top against a reference in which the units are black boxes. Registers
 # are related through the reset, which the RTL needs to reach a known state.
 # The children of the units in EQ_SPLIT are kept as units of their own, and
-# their parent is proved with them as black boxes. vtnr_composer is split
-# because as one unit of some 256,000 cells it gave no answer in 1,800 s.
+# their parent is proved with them as black boxes. A module kept in this way
+# is kept wherever it is placed. vtnr_composer is split because as one unit of
+# some 256,000 cells it gave no answer in 1,800 s. vtnr_composer_refine and
+# vtnr_input are split because, whole, they gave no answer in 4,800 s. The
+# modules in EQ_INLINE stay inside their parents, because the FIFO is placed
+# with many sets of parameters across the design.
 # EQ_ONLY names the units to check again, and a pass then covers these alone.
 EQ_DIR          = $(BUILD)/eq
 EQ_SIZE         ?= reduced
 EQ_SYN_OUT      = $(SYN_DIR)/$(EQ_SIZE)_units
-EQ_SPLIT        ?= vtnr_composer
-EQ_CHILDREN     = sed -n 's/^  \(vtnr_[a-z0-9_]*\) u_[a-z0-9_]* ($$/\1/p'
+EQ_SPLIT        ?= vtnr_composer vtnr_composer_refine vtnr_input
+EQ_INLINE       ?= vtnr_fifo
+EQ_CHILDREN     = sed -n 's/^  \(vtnr_[a-z0-9_]*\) \(u_[a-z0-9_]* (\|\#(\)$$/\1/p'
 EQ_UNITS        = $(shell $(EQ_CHILDREN) $(addprefix $(SOURCE_ROOT)/rtl/,$(TOP).sv $(addsuffix .sv,$(EQ_SPLIT))) \
-                    | paste -sd, -)
+                    | awk '!seen[$$0]++' $(if $(EQ_INLINE),| grep -vxF $(addprefix -e ,$(EQ_INLINE))) | paste -sd, -)
 EQ_ONLY         ?=
 EQ_JOBS         ?= 2
 EQ_THREADS      ?= 1

@@ -22,6 +22,10 @@ from pathlib import Path
 
 MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(")
 INSTANCE_RE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+VARIANT_RE = re.compile(r"^(.+?)__[0-9a-f]+$")
+BOX_RE = re.compile(r"^// (\S+): (\S+) #\((.*)\)$")
+PARAMETER_RE = re.compile(r"\.(\w+)\(([^()]*)\)")
+HEX_RE = re.compile(r"^\d*'[sS]?[hH]([0-9a-fA-F_]+)$")
 VERDICTS = {0: "EQUIVALENT", 1: "DIFFERENT", 2: "NO ANSWER"}
 
 # Extra seconds before a job that overruns its own budget is stopped
@@ -87,23 +91,55 @@ def split_modules(path):
     return modules
 
 
+def source_name(module):
+    # A unit kept with several sets of parameters is written once for each,
+    # as NAME__HASH
+    match = VARIANT_RE.match(module)
+    return match.group(1) if match else module
+
+
+def instances(text):
+    return [(match.group(1), match.group(2)) for match in map(INSTANCE_RE.match, text.splitlines()) if match]
+
+
 def count_instances(text):
-    return sum(1 for line in text.splitlines() if INSTANCE_RE.match(line))
+    return len(instances(text))
 
 
-def kept_children(text, kept):
-    types = {match.group(1) for match in map(INSTANCE_RE.match, text.splitlines()) if match}
-    return sorted(types & kept)
+def kept_instances(text, modules):
+    return {name: kind for kind, name in instances(text) if kind in modules}
+
+
+def parents_first(modules, top):
+    order = []
+    placed = set()
+
+    def visit(module):
+        if module not in placed:
+            placed.add(module)
+            order.append(module)
+            for kind in sorted(set(kept_instances(modules[module], modules).values())):
+                visit(kind)
+
+    visit(top)
+    return order
 
 
 # =============================================================================
-# Jobs
+# References
 # =============================================================================
 
-def write_reference(args, sources, module, folder, boxes):
-    command = ["gatesyn", "ref", "--top", module, "--ignore-assertions"]
+def parameter_value(value):
+    match = HEX_RE.match(value.strip())
+    return str(int(match.group(1).replace("_", ""), 16)) if match else value.strip()
+
+
+def write_reference(args, sources, module, folder, boxes, parameters):
+    command = ["gatesyn", "ref", "--top", source_name(module), "--ignore-assertions", "--boxes-by-parameters"]
     for define in args.define:
         command += ["-D", define]
+    for name, value in parameters:
+        command += ["-G", f"{name}={value}"]
     for lib in args.macro_lib:
         command += ["--lib", lib]
     for box in boxes:
@@ -117,13 +153,53 @@ def write_reference(args, sources, module, folder, boxes):
     return None
 
 
+def match_boxes(module, folder, netlist_kinds):
+    """Pair each kept child of the netlist with its box in the reference.
+
+    Both sides keep the instance names of the source, but name a child that
+    has parameters by hashes of their own. Returns the box name and the
+    parameters for each child module, or a problem.
+    """
+    boxes = {}
+    for line in (folder / "in" / "ref.v.boxes").read_text().splitlines():
+        match = BOX_RE.match(line)
+        if match:
+            parameters = [(name, parameter_value(value)) for name, value in PARAMETER_RE.findall(match.group(3))]
+            boxes[match.group(1)] = parameters
+    reference = {name: kind for kind, name in instances((folder / "in" / "ref.v").read_text())}
+
+    pairs = {}
+    for name, kind in sorted(netlist_kinds.items()):
+        box = reference.get(name)
+        if box is None or source_name(box) != source_name(kind):
+            return None, f"{module}: the reference has no box {source_name(kind)} named {name}"
+        pair = (box, boxes.get(box, []))
+        if pairs.setdefault(kind, pair) != pair:
+            return None, f"{module}: {kind} stands for two boxes of the reference"
+    return pairs, None
+
+
+def rename_boxes(text, pairs):
+    lines = []
+    for line in text.splitlines(keepends=True):
+        match = INSTANCE_RE.match(line)
+        if match and match.group(1) in pairs:
+            line = line.replace(match.group(1), pairs[match.group(1)][0], 1)
+        lines.append(line)
+    return "".join(lines)
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+
 def write_job(args, module, folder):
     libraries = ", ".join(f"'{lib}'" for lib in args.cell_lib + args.macro_lib)
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
         "  - ['in/net.v', 'in/ref.v.boxes']",
-        f"verilog_design1_top: '{module}'",
+        f"verilog_design1_top: '{source_name(module)}'",
         f"verilog_design2_top: '{module}'",
         f"liberty_files: [{libraries}]",
         "mode: replace",
@@ -141,17 +217,28 @@ def write_job(args, module, folder):
     (folder / "job.yaml").write_text("\n".join(lines) + "\n")
 
 
-def run_unit(args, sources, module, text, boxes):
+def prepare_unit(args, sources, modules, module, parameters):
+    """Write the reference and netlist of one module; returns its children's parameters."""
     folder = args.work / module
-    shutil.rmtree(folder, ignore_errors=True)
     (folder / "in").mkdir(parents=True)
-    (folder / "in" / "net.v").write_text(text)
-    cells = count_instances(text)
+    children = kept_instances(modules[module], modules)
+    boxes = sorted({source_name(kind) for kind in children.values()})
 
-    problem = write_reference(args, sources, module, folder, boxes)
+    problem = write_reference(args, sources, module, folder, boxes, parameters)
+    if problem:
+        return {}, problem
+    pairs, problem = match_boxes(module, folder, children)
+    if problem:
+        return {}, problem
+    (folder / "in" / "net.v").write_text(rename_boxes(modules[module], pairs))
+    write_job(args, module, folder)
+    return {kind: pair[1] for kind, pair in pairs.items()}, None
+
+
+def run_unit(args, module, cells, problem):
+    folder = args.work / module
     if problem:
         return module, cells, False, "REFUSED", 0, problem
-    write_job(args, module, folder)
 
     start = time.monotonic()
     try:
@@ -193,35 +280,53 @@ def main():
     # Every unit must be a module of its own, and nothing else may be kept
     modules = split_modules(args.netlist)
     expected = set(units) | {args.top}
-    missing = sorted(expected - set(modules))
-    extra = sorted(set(modules) - expected)
+    found = {source_name(module) for module in modules}
+    missing = sorted(expected - found)
+    extra = sorted(module for module in modules if source_name(module) not in expected)
+    if args.top not in modules:
+        fail(f"the netlist lacks the module {args.top}")
     if missing:
         fail(f"the netlist lacks the modules {', '.join(missing)}")
     if extra:
         fail(f"the netlist holds modules that are not units: {', '.join(extra)}")
+    order = parents_first(modules, args.top)
+    unplaced = sorted(set(modules) - set(order))
+    if unplaced:
+        fail(f"the netlist holds modules that {args.top} does not reach: {', '.join(unplaced)}")
 
+    # References are written parents first, because a unit with parameters
+    # takes them from the box that stands for it in its parent
     shutil.rmtree(args.work, ignore_errors=True)
     args.work.mkdir(parents=True)
-    order = sorted(units, key=lambda unit: -count_instances(modules[unit])) + [args.top]
+    parameters = {}
+    problems = {}
+    for module in order:
+        found_parameters, problems[module] = prepare_unit(args, sources, modules, module,
+                                                          parameters.get(module, []))
+        parameters.update(found_parameters)
+
+    order = sorted(order, key=lambda module: (module == args.top, -count_instances(modules[module])))
     only = [module for module in args.only.split(",") if module]
     if only:
         unknown = sorted(set(only) - set(order))
         if unknown:
-            fail(f"--only names modules that are not units: {', '.join(unknown)}")
+            fail(f"--only names modules that are not in the netlist: {', '.join(unknown)}")
         order = [module for module in order if module in only]
         say(f"eqcheck: only {', '.join(order)} are checked, so a pass covers these alone")
-    say(f"eqcheck: {len(units)} units and {args.top} in the netlist, {args.jobs} at a time, "
+    say(f"eqcheck: {len(modules) - 1} unit modules and {args.top} in the netlist, {args.jobs} at a time, "
         f"budget {args.wall} s and {args.rss} GB each, logs in {args.work}")
+    for module in sorted(module for module in parameters if parameters[module]):
+        values = ", ".join(f"{name}={value}" for name, value in parameters[module])
+        say(f"eqcheck: {module} is {source_name(module)} with {values}")
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_unit, args, sources, module, modules[module],
-                               kept_children(modules[module], set(units)))
+        futures = [pool.submit(run_unit, args, module, count_instances(modules[module]), problems[module])
                    for module in order]
         for future in concurrent.futures.as_completed(futures):
             module, cells, passed, verdict, seconds, detail = future.result()
             results.append((module, passed))
-            say(f"eqcheck: {module:<20} {verdict:<11} {cells:>8} cells {seconds:>6} s  {detail}")
+            say(f"eqcheck: {module:<26} {verdict:<11} {cells:>8} cells {seconds:>6} s  {detail}")
 
     failed = [module for module, passed in results if not passed]
     try:
