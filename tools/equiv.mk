@@ -15,12 +15,18 @@
 # vtnr_input are split because, whole, they gave no answer in 4,800 s. The
 # modules in EQ_INLINE stay inside their parents, because the FIFO is placed
 # with many sets of parameters across the design.
+# The units in EQ_HINT_UNITS are synthesized again on their own, with the
+# parameters of each placement and the clock alone as a constraint, and the
+# stages of that run guide their jobs. The stages of the whole build describe
+# the flat top, and the SAD arrays gave no answer in 3,360 s without hints.
 # EQ_ONLY names the units to check again, and a pass then covers these alone.
 EQ_DIR          = $(BUILD)/eq
 EQ_SIZE         ?= reduced
 EQ_SYN_OUT      = $(SYN_DIR)/$(EQ_SIZE)_units
 EQ_SPLIT        ?= vtnr_composer vtnr_composer_refine vtnr_input
 EQ_INLINE       ?= vtnr_fifo
+EQ_HINT_UNITS   ?= vtnr_sad_array
+EQ_CLOCK_PERIOD = $(shell sed -n 's/^set clock_period *//p' syn/vtnr.sdc)
 EQ_CHILDREN     = sed -n 's/^  \(vtnr_[a-z0-9_]*\) \(u_[a-z0-9_]* (\|\#(\)$$/\1/p'
 EQ_UNITS        = $(shell $(EQ_CHILDREN) $(addprefix $(SOURCE_ROOT)/rtl/,$(TOP).sv $(addsuffix .sv,$(EQ_SPLIT))) \
                     | awk '!seen[$$0]++' $(if $(EQ_INLINE),| grep -vxF $(addprefix -e ,$(EQ_INLINE))) | paste -sd, -)
@@ -42,6 +48,7 @@ define EQ_CMD
 	@command -v eqcheck > /dev/null || { echo "eqcheck: eqcheck is not on PATH"; exit 1; }
 	@command -v gatesyn > /dev/null || { echo "eqcheck: gatesyn is not on PATH"; exit 1; }
 	@test -n "$(EQ_UNITS)" || { echo "eqcheck: no unit was found in $(SOURCE_ROOT)/rtl/vtnr_top.sv"; exit 1; }
+	@test -n "$(EQ_CLOCK_PERIOD)" || { echo "eqcheck: no clock period was found in syn/vtnr.sdc"; exit 1; }
 	@mkdir -p $(EQ_SYN_OUT)
 	@rm -rf $(EQ_SYN_OUT)/vtnr_top.v $(EQ_SYN_OUT)/stages
 	@echo "eqcheck: synthesis with the units kept, $(EQ_SIZE) size, RTL in $(SOURCE_ROOT)/rtl, log in $(EQ_SYN_OUT)/synth.log"
@@ -59,5 +66,7 @@ define EQ_CMD
 	  $(addprefix --cell-lib ,$(addprefix $(EQ_LIB_DIR)/,$(EQ_CELL_LIBS))) \
 	  $(addprefix --macro-lib ,$(addprefix $(EQ_LIB_DIR)/,$(addsuffix .lib,$(EQ_MACROS)))) \
 	  --work $(abspath $(EQ_DIR)) --reset-cycles $(EQ_RESET_CYCLES) --jobs $(EQ_JOBS) \
-	  --threads $(EQ_THREADS) --wall $(EQ_WALL_S) --rss $(EQ_RSS_GB) $(if $(EQ_ONLY),--only $(EQ_ONLY))
+	  --threads $(EQ_THREADS) --wall $(EQ_WALL_S) --rss $(EQ_RSS_GB) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
+	  $(if $(EQ_HINT_UNITS),--hint-units $(shell echo $(EQ_HINT_UNITS) | tr ' ' ,) \
+	    --clock-period $(EQ_CLOCK_PERIOD) --syn-threads $(SYN_THREADS))
 endef

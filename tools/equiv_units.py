@@ -6,8 +6,10 @@
 
 Each module of the netlist, the top included, is proved against a gatesyn
 reference of the same module in which the units that it instantiates are
-black boxes, so that these are compared at their pins. Prints one line
-per unit and exits 1 unless every job ends in a proof.
+black boxes, so that these are compared at their pins. The jobs of the
+modules named by --hint-units are guided by the stages of a synthesis of that
+module alone. Prints one line per unit and exits 1 unless every job ends in a
+proof.
 """
 
 import argparse
@@ -17,6 +19,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -24,6 +27,7 @@ MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(")
 INSTANCE_RE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 VARIANT_RE = re.compile(r"^(.+?)__[0-9a-f]+$")
 BOX_RE = re.compile(r"^// (\S+): (\S+) #\((.*)\)$")
+CELLS_RE = re.compile(r"\[FLOW-040\] (\d+) cells")
 PARAMETER_RE = re.compile(r"\.(\w+)\(([^()]*)\)")
 HEX_RE = re.compile(r"^\d*'[sS]?[hH]([0-9a-fA-F_]+)$")
 VERDICTS = {0: "EQUIVALENT", 1: "DIFFERENT", 2: "NO ANSWER"}
@@ -63,6 +67,9 @@ def parse_arguments():
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--wall", type=int, default=3600)
     parser.add_argument("--rss", type=int, default=10)
+    parser.add_argument("--hint-units", default="", help="comma-separated modules synthesized alone for hints")
+    parser.add_argument("--clock-period", help="clock period of the hint synthesis in ps")
+    parser.add_argument("--syn-threads", type=int, default=1)
     return parser.parse_args()
 
 
@@ -193,6 +200,45 @@ def rename_boxes(text, pairs):
 # Jobs
 # =============================================================================
 
+# Hint runs are small, but only one synthesis runs at a time to hold memory
+SYNTHESIS_LOCK = threading.Lock()
+
+
+def synthesize_hints(args, sources, module, parameters):
+    """Synthesize one unit alone with its stages; returns seconds, cells and a problem."""
+    folder = args.work / module / "hints"
+    folder.mkdir()
+    (folder / "clock.sdc").write_text(f"create_clock -name clk -period {args.clock_period} "
+                                      f"[get_ports {args.clock}]\n")
+    command = ["gatesyn", "--top", source_name(module), "--ignore-assertions", "--same-polarity",
+               "--reset", args.reset, "--sdc", str(folder / "clock.sdc"), "--threads", str(args.syn_threads),
+               "--stages", str(args.work / module / "in" / "stages"), "-o", str(folder / "net.v")]
+    # Cells as in synth.tcl
+    for pattern in ("*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*"):
+        command += ["--dont-use", pattern]
+    for lib in args.cell_lib + args.macro_lib:
+        command += ["--lib", lib]
+    for define in args.define:
+        command += ["-D", define]
+    for name, value in parameters:
+        command += ["-G", f"{name}={value}"]
+    command += [str(source) for source in sources]
+
+    with SYNTHESIS_LOCK:
+        start = time.monotonic()
+        with open(folder / "synth.log", "w") as log:
+            try:
+                status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=args.wall).returncode
+            except subprocess.TimeoutExpired:
+                return args.wall, None, f"the hint synthesis of {module} overran {args.wall} s"
+        seconds = round(time.monotonic() - start)
+    cells = CELLS_RE.search((folder / "synth.log").read_text())
+    if status != 0 or not cells or not (args.work / module / "in" / "stages" / "hints.lec").is_file():
+        return seconds, None, f"the hint synthesis of {module} failed (exit {status}, {folder / 'synth.log'})"
+    return seconds, int(cells.group(1)), None
+
+
 def write_job(args, module, folder):
     libraries = ", ".join(f"'{lib}'" for lib in args.cell_lib + args.macro_lib)
     lines = [
@@ -214,6 +260,8 @@ def write_job(args, module, folder):
         "report_json: report.json",
         "log_file: eqcheck.log",
     ]
+    if (folder / "in" / "stages").is_dir():
+        lines.append("hints: ['in/stages']")
     (folder / "job.yaml").write_text("\n".join(lines) + "\n")
 
 
@@ -235,10 +283,18 @@ def prepare_unit(args, sources, modules, module, parameters):
     return {kind: pair[1] for kind, pair in pairs.items()}, None
 
 
-def run_unit(args, module, cells, problem):
+def run_unit(args, sources, module, cells, problem, hint_parameters):
     folder = args.work / module
     if problem:
         return module, cells, False, "REFUSED", 0, problem
+
+    hinted = ""
+    if hint_parameters is not None:
+        seconds, hint_cells, problem = synthesize_hints(args, sources, module, hint_parameters)
+        if problem:
+            return module, cells, False, "REFUSED", seconds, problem
+        write_job(args, module, folder)
+        hinted = f", hints from {hint_cells} cells synthesized in {seconds} s"
 
     start = time.monotonic()
     try:
@@ -255,9 +311,11 @@ def run_unit(args, module, cells, problem):
         verdict = report["verdict"]
         why = report.get("why") or ""
         peak = report.get("resources", {}).get("peak_rss_mb")
+        if hinted:
+            hinted += f" ({report.get('hints')})"
     except (OSError, ValueError, KeyError) as error:
         return module, cells, False, "REFUSED", seconds, f"report.json cannot be read ({error})"
-    detail = f"{verdict}, peak {peak} MB" + (f", {why}" if why else "")
+    detail = f"{verdict}, peak {peak} MB" + (f", {why}" if why else "") + hinted
     passed = status == 0 and verdict == "EQUIVALENT"
     return module, cells, passed, VERDICTS.get(status, f"REFUSED (exit {status})"), seconds, detail
 
@@ -273,6 +331,11 @@ def main():
         fail("no unit is named")
     if not args.netlist.is_file():
         fail(f"{args.netlist} is missing")
+    hint_units = {unit for unit in args.hint_units.split(",") if unit}
+    if hint_units and not args.clock_period:
+        fail("--hint-units needs --clock-period")
+    if hint_units - set(units):
+        fail(f"--hint-units names modules that are not units: {', '.join(sorted(hint_units - set(units)))}")
     file_list = args.source_root / "rtl" / "vtnr.f"
     sources = [args.source_root / line.strip() for line in file_list.read_text().splitlines()
                if line.strip() and not line.strip().startswith(("#", "//"))]
@@ -318,10 +381,14 @@ def main():
     for module in sorted(module for module in parameters if parameters[module]):
         values = ", ".join(f"{name}={value}" for name, value in parameters[module])
         say(f"eqcheck: {module} is {source_name(module)} with {values}")
+    if hint_units:
+        say(f"eqcheck: {', '.join(sorted(hint_units))} synthesized alone for hints, one at a time, "
+            f"clock period {args.clock_period} ps")
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_unit, args, module, count_instances(modules[module]), problems[module])
+        futures = [pool.submit(run_unit, args, sources, module, count_instances(modules[module]), problems[module],
+                               parameters.get(module, []) if source_name(module) in hint_units else None)
                    for module in order]
         for future in concurrent.futures.as_completed(futures):
             module, cells, passed, verdict, seconds, detail = future.result()
