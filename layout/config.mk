@@ -54,6 +54,13 @@ export CORE_MARGIN          = 10
 export PLACE_PINS_ARGS      = -min_distance 1
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_DIR)/pins.tcl
 
+# With the units kept, the macro placer lines the die edges with macros, and
+# excluding every edge in front of them left 711 places for the 837 pins. Only
+# macros closer to the die than the core margin then exclude an edge.
+ifeq ($(OPENROAD_HIERARCHICAL),1)
+export PIN_MACRO_REACH = 10
+endif
+
 # =============================================================================
 # Timing repair
 # =============================================================================

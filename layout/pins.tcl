@@ -8,6 +8,9 @@
 # where the macros' M4 pins and supply wires leave it little room.
 set pin_macro_reach  25.0
 set pin_macro_margin 5.0
+if {[info exists ::env(PIN_MACRO_REACH)]} {
+  set pin_macro_reach $::env(PIN_MACRO_REACH)
+}
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]

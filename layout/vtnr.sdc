@@ -32,6 +32,10 @@ set port_max_delay [expr {0.40 * $clock_period}]
 # of the library at the BC corner (32 ps), and its hold time is 35 ps, the
 # largest there.
 set port_reference_pin  [get_pins -quiet {u_regs.slverr_r$*/CLK}]
+# the same flip-flop in a netlist that keeps the units
+if {[llength $port_reference_pin] == 0} {
+  set port_reference_pin [get_pins -quiet {u_regs/slverr_r$*/CLK}]
+}
 set port_clock_to_output 30.0
 set port_hold_time       35.0
 
