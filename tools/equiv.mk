@@ -43,13 +43,18 @@ EQ_CELL_LIBS    = asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_INVBUF_RVT_
                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
-define EQ_CMD
-	@test -n "$$FLOW_HOME" || { echo "eqcheck: FLOW_HOME is not set"; exit 1; }
-	@command -v eqcheck > /dev/null || { echo "eqcheck: eqcheck is not on PATH"; exit 1; }
-	@command -v gatesyn > /dev/null || { echo "eqcheck: gatesyn is not on PATH"; exit 1; }
-	@test -n "$(EQ_UNITS)" || { echo "eqcheck: no unit was found in $(SOURCE_ROOT)/rtl/vtnr_top.sv"; exit 1; }
-	@test -n "$(EQ_CLOCK_PERIOD)" || { echo "eqcheck: no clock period was found in syn/vtnr.sdc"; exit 1; }
-	@mkdir -p $(EQ_SYN_OUT)
+# EQ_NETLIST names a netlist that keeps the units, such as the routed one of
+# make pnr PNR_UNITS=1, to be proved in place of a new synthesis.
+EQ_NETLIST      ?=
+EQ_PROVED       = $(if $(EQ_NETLIST),$(abspath $(EQ_NETLIST)),$(EQ_SYN_OUT)/vtnr_top.v)
+
+define EQ_GIVEN_CMD
+@test -s $(EQ_NETLIST) || { echo "eqcheck: FAILED, $(EQ_NETLIST) is missing"; exit 1; }
+	@echo "eqcheck: netlist $(EQ_NETLIST), no synthesis"
+endef
+
+define EQ_SYNTH_CMD
+@mkdir -p $(EQ_SYN_OUT)
 	@rm -rf $(EQ_SYN_OUT)/vtnr_top.v $(EQ_SYN_OUT)/stages
 	@echo "eqcheck: synthesis with the units kept, $(EQ_SIZE) size, RTL in $(SOURCE_ROOT)/rtl, log in $(EQ_SYN_OUT)/synth.log"
 	@start=$$(date +%s); \
@@ -61,7 +66,16 @@ define EQ_CMD
 	@test -s $(EQ_SYN_OUT)/vtnr_top.v || { echo "eqcheck: FAILED, $(EQ_SYN_OUT)/vtnr_top.v is missing"; exit 1; }
 	@if grep -E "SV-014|FLOW-085|FLOW-086" $(EQ_SYN_OUT)/synth.log; then \
 	  echo "eqcheck: FAILED, a unit could not be kept with the ports of its source"; exit 1; fi
-	$(PYTHON) tools/equiv_units.py --netlist $(EQ_SYN_OUT)/vtnr_top.v --top $(TOP) --units $(EQ_UNITS) \
+endef
+
+define EQ_CMD
+	@test -n "$$FLOW_HOME" || { echo "eqcheck: FLOW_HOME is not set"; exit 1; }
+	@command -v eqcheck > /dev/null || { echo "eqcheck: eqcheck is not on PATH"; exit 1; }
+	@command -v gatesyn > /dev/null || { echo "eqcheck: gatesyn is not on PATH"; exit 1; }
+	@test -n "$(EQ_UNITS)" || { echo "eqcheck: no unit was found in $(SOURCE_ROOT)/rtl/vtnr_top.sv"; exit 1; }
+	@test -n "$(EQ_CLOCK_PERIOD)" || { echo "eqcheck: no clock period was found in syn/vtnr.sdc"; exit 1; }
+	$(if $(EQ_NETLIST),$(EQ_GIVEN_CMD),$(EQ_SYNTH_CMD))
+	$(PYTHON) tools/equiv_units.py --netlist $(EQ_PROVED) --top $(TOP) --units $(EQ_UNITS) \
 	  --source-root $(SOURCE_ROOT) $(addprefix --define ,$(SYN_DEFINES_$(EQ_SIZE))) \
 	  $(addprefix --cell-lib ,$(addprefix $(EQ_LIB_DIR)/,$(EQ_CELL_LIBS))) \
 	  $(addprefix --macro-lib ,$(addprefix $(EQ_LIB_DIR)/,$(addsuffix .lib,$(EQ_MACROS)))) \

@@ -15,7 +15,17 @@ PNR_RESUME       ?= 0
 PNR_RESULTS      = $(abspath $(PNR_DIR))/results/asap7/vtnr_top/base
 PNR_KEEP_NETLIST = $(if $(filter 1,$(PNR_RESUME)),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
-PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/layout/config.mk \
+# PNR_UNITS=1 lays out the netlist of make equiv with its units kept as
+# modules and their ports unchanged, so that the routed netlist can be proved
+# unit by unit.
+PNR_UNITS ?= 0
+ifeq ($(PNR_UNITS),1)
+PNR_NETLIST     = $(SYN_DIR)/reduced_units/vtnr_top.v
+PNR_UNITS_VARS  = OPENROAD_HIERARCHICAL=1 PRE_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_units.tcl
+endif
+
+PNR_FLOW_VARS = $(PNR_UNITS_VARS) \
+                DESIGN_CONFIG=$(CURDIR)/layout/config.mk \
                 LAYOUT_DIR=$(CURDIR)/layout \
                 NETLIST=$(abspath $(PNR_NETLIST)) \
                 WORK_HOME=$(abspath $(PNR_DIR)) \
