@@ -7,15 +7,14 @@ Villach-TNR Code Coverage
 
 Coverage of the block is taken from the simulator's own coverage tool
 (``verilator_coverage``) over every test of the two-state lists
-(``dv/tests/*.list``) except the throughput runs (``top_tput_*``). These run
-the configurations of shorter tests on frames of 512x512 and 2048x128 for six
-to eight frames each, take the longest of all tests, and would take longer
-still with coverage on, so they are left out by ``COVERAGE_FILTER``. Each bench is built with line coverage, which also
-gives the branch points, and with user coverage, which records the
-covergroups of the top-level testbench. Every test writes its own data file,
-the files are merged, and the figures are the tool's own totals of the merged
-data, read once per coverage type with its type filter. The four-state list
-is not part of the measurement.
+(``dv/tests/*.list``) except the throughput runs (``top_tput_*``), which run
+the configurations of shorter tests on frames of 512x512 and 2048x128 and are
+left out by ``COVERAGE_FILTER``. ``make test`` builds every bench with line
+coverage, which also gives the branch points, and with user coverage, which
+records the covergroups of the top-level testbench, and every test writes
+its own data file. The files are merged, and the figures are the tool's own
+totals of the merged data, read once per coverage type with its type filter.
+The four-state list is not part of the measurement.
 
 The table below gives the figures and their targets.
 
@@ -40,11 +39,13 @@ neither simulated nor measured, and the RAM models take its place.
 2 Running
 =========
 
-``make coverage`` writes everything into ``$(BUILD)/coverage`` and uses
-``COVERAGE_JOBS`` parallel jobs (``JOBS`` by default). The benches are built
-side by side, the one with the most tests with every job and the others with
-one each, and the tests run once the last build has ended. Extra plusargs for every test can be given in
-``COVERAGE_PLUSARGS``, and none are given by default.
+``make coverage`` uses the benches, logs and data files that ``make test``
+left in ``$(BUILD)/sim``. A test whose last run there used the same command
+and the same bench binary is taken as it stands, because its data file would
+come out the same, and every other test is built and run again with
+``COVERAGE_JOBS`` parallel jobs (``JOBS`` by default). Extra plusargs for
+every test can be given in ``COVERAGE_PLUSARGS``, and none are given by
+default. The reports are written into ``$(BUILD)/coverage``.
 
 The table below lists the outputs.
 
@@ -56,7 +57,7 @@ report_line.txt       The tool's line report: total, hierarchy and design units
 report_branch.txt     The same for branch points
 report_covergroup.txt The same for covergroup bins
 annotated/            Sources annotated by the tool, missed points marked
-data/, logs/          Data file and log of each test
+data/, logs/          Data file and log of each test, in ``$(BUILD)/sim``
 ===================== =========================================================
 
 The run fails when a bench does not build, when a test outside

@@ -206,4 +206,16 @@ only the requirements and the plan, and row 28 is replaced by row 32.
 38 The model took a held start of frame at     minor    The model takes the steps after    ``top_commit_during_hold_s85``,
    the TUSER handshake, so a COMMIT during              the cut frame is filled, before    ``top_commit_during_hold_s86``
    the hold gave it the wrong register set.             the next accepted beat.
+39 The 128x64 register file's M4 supply        critical One-read one-write arrays are      ``make pnr`` (0 router
+   wires end 0.024 um from its pins, and the            tiled from the 64x64 and 32x46     violations)
+   router left hundreds of faults at them               register files only.
+   in two layout runs.
+40 BREADY and RREADY were wired to             major    BREADY, RREADY and the interrupt   ``make pnr``, ``top_reset_*``,
+   ``i_rst_n``, a port-to-port path with                come from flip-flops, low from     ``dma_reset_*``, port rules of
+   20% of the period that missed after the              the first edge that samples the    the top-level testbench
+   clock tree.                                          reset (specification 3).
+41 Write data of a granted burst could wait    minor    Every requester offers a request   ``a_w_no_data_wait``,
+   on a requester that had not supplied it,             only with all its beats in its     ``a_data_whole`` and
+   stalling every later burst.                          data FIFO, and assertions check    ``a_data_owed`` in every
+                                                        it in the requesters and the DMA.  top-level test
 == =========================================== ======== ================================== ==================================

@@ -17,29 +17,24 @@ cannot be parsed. The tools that run each step are named in
 The reduced build limits the frame size, which shrinks only the line buffer
 and the decimator arrays. The estimators, the composer and the caches do not
 scale with the frame, so the reduced netlist is almost as large as the full
-one and is laid out whole. The table below gives the two reduced netlists of
-section 2.2, each written by ``make synth-reduced`` on 4 threads from a copy
-of the RTL (``SOURCE_ROOT``). The second copy holds the RTL of revision
-f917514, which is 8afe61b with the changed DMA pool (``vtnr_dma_pool.sv``)
-and write side (``vtnr_dma_wr.sv``) and is the RTL of this build.
+one and is laid out whole. The table below gives the reduced netlist of the
+layout run of section 2.2 that passed, written by ``make synth-reduced`` on 4
+threads from a copy of the RTL (``SOURCE_ROOT``) that differs from this
+build's only in assertions, which synthesis leaves out.
 
-=================================== ============== ============================
-Figure                              8afe61b        f917514
-=================================== ============== ============================
-Cells                               796,192        796,110
-Flip-flops                          174,419        174,431
-Macros                              108            108
-Total area                          184,743 um2    184,777 um2
-Macro area                          69,942 um2     69,942 um2
-Unbuffered worst slack              -27.8 ps       +303.1 ps
-Unbuffered failing endpoints        1              0
-Estimated worst slack               +47.0 ps       +45.0 ps
-Wall time                           405 s          308 s
-=================================== ============== ============================
-
-The failing endpoint of 8afe61b was
-``u_dma.u_wr.g_split[1].u_split.addr_r[34]``, reached from the write pool's
-``count_r[13]``.
+=================================== ==============
+Figure                              Value
+=================================== ==============
+Cells                               795,185
+Flip-flops                          174,395
+Macros                              120
+Total area                          186,997 um2
+Macro area                          72,144 um2
+Unbuffered worst slack              +139.8 ps
+Unbuffered failing endpoints        0
+Estimated worst slack               +62 ps
+Wall time                           631 s
+=================================== ==============
 
 The targets read the RTL in ``rtl/`` of the work tree. ``SOURCE_ROOT=DIR``
 makes ``make synth-reduced``, ``make equiv`` and ``make gate`` read
@@ -93,7 +88,8 @@ Pin exclusion                    edge segments facing a macro closer than
                                  25 um to the die edge, widened by 5 um
 Repair margins                   20 ps setup, 5 ps hold
 Macros                           the macros of ``doc/synthesis.rst`` 3.1,
-                                 from the platform's LEF and Liberty
+                                 from the platform's LEF and Liberty, without
+                                 ``fakeregfile_128x64``
 ================================ ==========================================
 
 The far side of every port is taken to be clocked through a tree with the
@@ -119,96 +115,74 @@ stopped can be continued from its last finished stage with
 2.2 Results
 -----------
 
-The table below gives the two runs of ``make pnr`` on the netlists of
-section 1, each on 4 cores. The first run used a macro halo of 5 um and
-otherwise the settings of section 2.1, and the second used them all. Neither
-run finished. In both the router gave up with violations left, and the flow
-stopped after detailed routing because nets were left unrouted. No final
-report was written, so ``layout/pnr_summary.py`` had nothing to read and no
-extracted timing exists. The kernel stopped the first run's detailed
-routing once for lack of memory on the shared machine, and that stage was
-run again from the global route (``PNR_RESUME=1``).
+Four runs of ``make pnr`` were made on the reduced netlist, each on 4 cores.
+The first two used netlists whose one-read one-write arrays were tiled from
+``fakeregfile_128x64`` macros. In both the router gave up after five rounds
+with 886 and 1,545 violations left, almost all on M4 within 1.5 um of the
+pin edge of such a macro, between its own pins and its own supply wires.
+That macro's M4 supply wires end 0.024 um from its pins, where those of
+``fakeregfile_64x64`` and ``fakeregfile_32x46`` end 0.072 um from theirs, and
+the macros of those two kinds routed clean. The RAM wrapper therefore no
+longer uses it (``doc/synthesis.rst`` section 3.1). The third run, with the
+64x64 macros, was stopped after the clock tree, because the clock tree stage
+left 134.7 ps of negative slack on the path from ``i_rst_n`` straight to
+``o_m_axi_rready``, a port-to-port path with 20% of the period. The ready
+outputs and the interrupt now come from flip-flops (``doc/interface.rst``
+section 3), and the fourth run, on that RTL, passed.
 
-====================== ========================== ==========================
-Run                    First                      Second
-====================== ========================== ==========================
-Netlist                8afe61b                    f917514
-Macro halo             5 um                       10 um
-Wall time              3,669 s, then 1,110 s      1,810 s
-                       from the global route
-End                    detailed routing, 886      detailed routing, 1,545
-                       violations                 violations
-====================== ========================== ==========================
+The table below gives the figures of the fourth run, read by
+``layout/pnr_summary.py`` from the flow's final metrics and reports, with the
+timing taken from extracted parasitics. The target of every slack is 0 ps or
+more and the target of the router violations is 0.
 
-The figures of both runs are given in the table below, each read from the
-metrics that ``make pnr`` wrote for its stage (``2_1_floorplan.json``,
-``4_1_cts.json``, ``5_1_grt.json`` and ``5_2_route.json``). Slacks before
-detailed routing use estimated parasitics. The target of every slack is
-0 ps or more and the target of the router violations is 0.
+======================================== ================
+Figure                                   Fourth run
+======================================== ================
+Die area                                 501,561 um2
+Core area                                473,215 um2
+Cell area                                198,470 um2
+Standard-cell area                       123,848 um2
+Macro area                               74,623 um2
+Utilisation of the core                  41.9%
+Macros                                   120
+Hold buffers, clock tree stage           151
+Hold buffers, global route stage         1,014
+Setup worst slack, WC                    +95.4 ps
+Setup worst slack, BC                    +319.3 ps
+Hold worst slack, WC                     +25.1 ps
+Hold worst slack, BC                     +4.0 ps
+Setup and hold violations                0
+Router violations                        0
+Antenna violations                       0
+Clock skew, setup and hold               67.9 ps, 70.0 ps
+Wall time                                2,982 s
+Measured by                              ``make pnr``
+======================================== ================
 
-======================================== ============== ==============
-Figure                                   First run      Second run
-======================================== ============== ==============
-Die area                                 495,623 um2    495,712 um2
-Core area                                467,548 um2    467,622 um2
-Cell area at global route                195,930 um2    195,914 um2
-Macro area                               72,375 um2     72,375 um2
-Utilisation of the core at global route  41.9%          41.9%
-Macros                                   108            108
-Clock latency at the flip-flops, WC      679-700 ps     744-765 ps
-Hold buffers, clock tree stage           357            328
-Hold buffers, global route stage         1,689          2,182
-Setup worst slack after the clock tree   +76.1 ps       -0.1 ps
-Setup worst slack at global route        +169.1 ps      +144.3 ps
-Hold worst slack at global route         +9.4 ps        +14.6 ps
-Clock skew at global route, setup        62.7 ps        77.0 ps
-Router violations                        886            1,545
-======================================== ============== ==============
-
-The minimum port delays of section 2.1 cut the hold buffers from tens of
-thousands to about 2,000. The remaining figures that the target needs
-(routed and extracted slack by corner, final utilisation and DRC count) were
-not measured.
-
-In both runs almost every violation lies on M4 within 1.5 um of the pin edge
-of a ``fakeregfile_128x64`` macro (884 of 886 and 1,519 of 1,545), mostly
-metal spacing, end-of-line and corner spacing faults. This macro has 210 M4
-pins at 0.144 um pitch on one 33.6 um edge, and its M4 supply wires end
-0.024 um inside that edge. In each run four to six of the twelve such macros
-carried the faults, and the others routed clean. The second run gave every
-pin edge at least 10.1 um of room to the next macro and still failed there,
-so the room in front of the pins is not the cause. At the macro with the
-most faults in that run (480), 476 faults lie between the macro's own pin
-nets and its own supply wires or each other, so the faults are in the
-access to the pins. The ``fakeram7_256x256`` macros have the same pin pitch
-and the same distance from pins to supply wires, and they routed clean. The
-router reported that its count no longer fell and stopped after five rounds
-in both runs.
+The router reached zero violations in its sixth round and took 4 minutes and
+10.9 GB of memory. After the clock tree the setup slack was -84.9 ps, on the
+paths from ``i_rst_n`` through the output gates to the AXI4 valid outputs,
+and timing repair at global route brought it to +79.6 ps.
 
 2.3 Worst Paths
 ---------------
 
-No run reached the final report, so no routed path is known. The table below
-gives the worst paths at global route, from ``5_global_route.rpt`` of each
-run.
+The table below gives the worst path of each check and corner, from the
+final reports (``6_setup_WC.rpt`` and the three others) of the fourth run.
 
-====== ====== ============ ============================= =============================
-Run    Check  Slack        Start point                   End point
-====== ====== ============ ============================= =============================
-First  setup  +169.14 ps   ``i_rst_n``                   ``o_m_axi_bready``
-First  hold   +9.38 ps     ``u_cache.g_ref[1]`` ...      ``u_warp.g_window[1]`` ...
-                           ``u_port.rsp_r[67]``          ``g_32x46.u_macro``
-Second setup  +144.34 ps   ``i_rst_n``                   ``o_m_axi_wvalid``
-Second hold   +14.62 ps    ``u_cache.g_ref[1]`` ...      ``u_warp.g_window[1]`` ...
-                           ``u_port.rsp_r[70]``          ``g_32x46.u_macro``
-====== ====== ============ ============================= =============================
+====== ====== ============ ========================== ====================================
+Check  Corner Slack        Start point                End point
+====== ====== ============ ========================== ====================================
+setup  WC     +95.42 ps    ``i_apb_psel``             ``o_apb_prdata[2]``
+setup  BC     +319.28 ps   ``i_apb_penable``          ``o_apb_prdata[2]``
+hold   WC     +25.07 ps    ``i_m_axi_rdata[178]``     ``u_dma.u_rd.rd_data_r[178]``
+hold   BC     +4.00 ps     ``u_cache.rd_data_r[86]``  ``u_cache.g_ref[2]`` ...
+                                                      ``g_256x256.u_macro``
+====== ====== ============ ========================== ====================================
 
-The worst setup paths run from ``i_rst_n`` through its buffer tree to an AXI
-output, because the RTL clears the AXI valid and ready outputs with the
-reset input without a register between them. Such a path has 20% of the
-period (625 ps). After the clock tree of the second run it missed by 0.1 ps
-(``i_rst_n`` to ``o_m_axi_arvalid``), and timing repair at global route
-recovered it.
+The worst setup paths run from the APB select through the register read
+multiplexer to the read data port, as the specification makes the read
+data valid in the access phase without a wait state.
 
 3 Equivalence
 =============
@@ -224,11 +198,25 @@ design unit by unit.
 
 The target first synthesizes the reduced build again, with the script,
 libraries, constraints and settings of ``make synth-reduced`` and one change.
-Every child of ``vtnr_top`` and the four children of ``vtnr_composer``
-(``EQ_SPLIT``) are kept as modules with the names and ports of their sources,
-and no logic is optimised across their borders. ``vtnr_composer`` is split
-further because, as a single unit of 255,745 cells, it gave no answer within
-a budget of 1,800 s.
+Every child of ``vtnr_top`` and the children of ``vtnr_composer``,
+``vtnr_composer_refine`` and ``vtnr_input`` (``EQ_SPLIT``) are kept as modules
+with the names and ports of their sources, and no logic is optimised across
+their borders. These three units are split further because, as whole units,
+they gave no answer within budgets of 1,800 s (``vtnr_composer``) and
+4,800 s. The FIFO wrapper appears with many parameter sets and stays inside
+its parents (``EQ_INLINE``). The SAD array is kept in both
+``vtnr_composer_refine`` and ``vtnr_fine``, with different tag widths, and
+is proved once for each. A unit kept with several parameter sets gets a
+suffixed module name in the netlist, and its reference is written with the
+parameters of the instance that the parent's netlist names.
+
+The two SAD arrays are proved with hints (``EQ_HINT_UNITS``). Before its job
+starts, each array is synthesized again on its own with the tag width of its
+instance, the cell choice and design rules of the reduced build and a
+constraint on the clock alone, and the intermediate stages of that run are
+given to the checker. The hints only guide the search, and the job still
+passes only on a proof. Without them neither array gave an answer within
+3,360 s.
 
 Each module of this netlist is then proved against a reference of the same
 module, written from the RTL with the defines of the reduced build, in which
@@ -256,71 +244,75 @@ The netlist that is proved is the one that ``make equiv`` writes
 that ``make pnr`` lays out, which is the flat netlist of
 ``make synth-reduced``. Both are built from the same RTL with the same script
 and settings, but the kept borders change the logic next to them, so the flat
-netlist is not proved. The layout flow reads a hierarchical netlist as it is,
-so the proved netlist could be laid out in its place. The table below compares
-the two netlists at revision 8afe61b.
+netlist is not proved. The layout flow flattens the netlist it reads. With
+``OPENROAD_HIERARCHICAL`` set it keeps the modules, and with their ports kept
+unchanged the proved netlist could be laid out in its place and the routed
+netlist proved unit by unit. This has not been tried. The table below compares
+the two netlists of this RTL.
 
 ========================================= ================= =================
 Figure                                    Flat              Units kept
 ========================================= ================= =================
-Cells                                     796,192           838,319
-Registers                                 174,419           185,122
-Area                                      184,742.8 um2     191,182.9 um2
-Slack, estimated layout                   +47 ps            +220 ps
-Worst slack, ideal clock, before repair   -27.8 ps          -127.4 ps
+Cells                                     795,185           850,568
+Registers                                 174,395           185,118
+Area                                      186,996.9 um2     194,414.5 um2
 Measured by                               ``make            ``make equiv``
                                           synth-reduced``
 ========================================= ================= =================
 
-The netlist with the units kept has 5.3% more cells, 6.1% more registers and
-3.5% more area, because registers and logic that are equal on both sides of a
+The netlist with the units kept has 7.0% more cells, 6.1% more registers and
+4.0% more area, because registers and logic that are equal on both sides of a
 border are no longer shared. It has not been laid out.
 
 3.3 Results
 -----------
 
 The table below gives the result of each module of the netlist with the
-units kept, from ``make equiv`` at revision 8afe61b with its default settings
-(two jobs at a time, each on one thread with a budget of 4,800 s and 5 GB).
-The synthesis of ``make equiv`` took 468 s. The machine ran other jobs at the
-same time, so the wall times vary with its load.
+units split as in section 3.1. The netlist was written by ``make equiv`` from
+a copy of revision b15903a, and its synthesis took 229 s (850,568 cells,
+185,118 registers, 194,414.5 um2). Every job ran in the same ``make equiv``,
+two at a time, each on one thread with a budget of 4,800 s and 3 GB. The two
+SAD arrays ran with hints, and the synthesis of each array for its hints took
+12 s (43,259 cells for ``vtnr_fine`` and 43,077 for ``vtnr_composer_refine``),
+which the wall times below leave out. The machine ran other jobs at the same
+time, so the wall times vary with its load.
 
-========================= ========= ============ ========== ===========
-Module                    Cells     Result       Wall time  Peak memory
-========================= ========= ============ ========== ===========
-``vtnr_composer_refine``  232,951   no answer    4,784 s    2,966 MB
-``vtnr_cache``            210,022   equivalent   183 s      2,004 MB
-``vtnr_fine``             148,821   equivalent   2,059 s    2,222 MB
-``vtnr_input``            48,546    no answer    4,800 s    1,232 MB
-``vtnr_coarse``           48,490    equivalent   46 s       614 MB
-``vtnr_warp``             30,896    equivalent   32 s       478 MB
-``vtnr_dma``              17,019    equivalent   12 s       362 MB
-``vtnr_filter``           15,289    equivalent   6 s        242 MB
-``vtnr_seq``              13,807    equivalent   8 s        269 MB
-``vtnr_composer``         9,990     equivalent   5 s        247 MB
-``vtnr_field_join``       9,873     equivalent   3 s        182 MB
-``vtnr_stats``            9,093     equivalent   8 s        280 MB
-``vtnr_confidence``       8,978     equivalent   4 s        209 MB
-``vtnr_writeout``         6,304     equivalent   14 s       298 MB
-``vtnr_field_writer``     6,289     equivalent   7 s        200 MB
-``vtnr_composer_load``    6,012     equivalent   3 s        182 MB
-``vtnr_emitter``          5,578     equivalent   3 s        193 MB
-``vtnr_composer_front``   3,172     equivalent   8 s        193 MB
-``vtnr_linebuf``          3,104     equivalent   6 s        159 MB
-``vtnr_composer_band``    2,789     equivalent   2 s        115 MB
-``vtnr_regs``             1,298     equivalent   1 s        127 MB
-``vtnr_top``              19        equivalent   1 s        153 MB
-========================= ========= ============ ========== ===========
+============================== ========= ============ ========== ===========
+Module                         Cells     Result       Wall time  Peak memory
+============================== ========= ============ ========== ===========
+``vtnr_cache``                 210,286   equivalent   190 s      1,868 MB
+``vtnr_composer_refine``       194,846   equivalent   323 s      2,719 MB
+``vtnr_fine``                  111,384   equivalent   86 s       952 MB
+``vtnr_coarse``                48,517    equivalent   57 s       641 MB
+``vtnr_sad_array`` (fine)      42,675    equivalent   87 s       823 MB
+``vtnr_sad_array`` (refine)    42,609    equivalent   81 s       858 MB
+``vtnr_warp``                  30,896    equivalent   36 s       467 MB
+``vtnr_input_dec``             22,797    equivalent   15 s       383 MB
+``vtnr_input_bsum``            17,714    equivalent   12 s       367 MB
+``vtnr_dma``                   17,265    equivalent   14 s       370 MB
+``vtnr_filter``                15,289    equivalent   6 s        243 MB
+``vtnr_seq``                   13,835    equivalent   13 s       266 MB
+``vtnr_composer``              9,990     equivalent   9 s        252 MB
+``vtnr_field_join``            9,873     equivalent   4 s        181 MB
+``vtnr_stats``                 9,093     equivalent   10 s       274 MB
+``vtnr_confidence``            8,978     equivalent   5 s        209 MB
+``vtnr_input``                 8,110     equivalent   53 s       329 MB
+``vtnr_writeout``              6,304     equivalent   15 s       268 MB
+``vtnr_field_writer``          6,295     equivalent   4 s        187 MB
+``vtnr_composer_load``         6,009     equivalent   2 s        179 MB
+``vtnr_emitter``               5,578     equivalent   4 s        172 MB
+``vtnr_composer_front``        4,727     equivalent   5 s        194 MB
+``vtnr_linebuf``               3,104     equivalent   5 s        161 MB
+``vtnr_composer_band``         2,949     equivalent   1 s        121 MB
+``vtnr_regs``                  1,310     equivalent   2 s        103 MB
+``vtnr_input_slice``           142       equivalent   1 s        113 MB
+``vtnr_top``                   19        equivalent   1 s        152 MB
+============================== ========= ============ ========== ===========
 
-The netlist is not proved as a whole. ``vtnr_composer_refine`` ran out of its
-budget with nine compare points undecided and no difference found. The eight
-that the checker names are high bits of the sums in its SAD array
-(``u_sad_array.group_s3_r`` bits 146 to 150 and ``u_sad_array.tree_s4_r`` bits
-19 to 21). The job of ``vtnr_input`` ran out of its budget in the same way,
-so that unit is not proved either. ``make equiv`` fails while any unit is
-unproved. Every other module, and ``vtnr_top`` with its 17 units as black
-boxes, was proved equivalent to its RTL. ``vtnr_fine`` holds another SAD array
-and was proved in 2,059 s.
+Every module is proved, so ``make equiv`` passes at revision b15903a. The
+whole target took about 13.5 minutes. This revision drives the AXI ready
+outputs and the interrupt from flip-flops in ``vtnr_dma`` and ``vtnr_regs``,
+and these are part of the proved netlist.
 
 4 Gate-Level Tests
 ==================
@@ -350,74 +342,55 @@ error, and the check passes.
 -----------
 
 The table below gives the tests run by ``make gate`` on the netlist of
-``make synth-reduced`` at revision 8afe61b, each on one thread. The testbench
-of that revision does not compile against the netlist, because
-``dv/tb/tb_unit_waits.svh`` reads handshake nets between the RTL units to
-count the cycles that each unit waits, and the flat netlist has no such nets.
-For these runs that file was replaced by empty functions in a copy of the
-revision. It only feeds the report of the throughput test, which is not among
-the tests below, so no check of these tests was left out.
+section 1, the one that was laid out, each on one thread. The first two ran
+in one call of the target and the third in a second call (``GATE_TESTS``).
 
 =============================== ====== ============================ ========= ==========
 Test                            Result Figures                      Edges     Wall time
                                                                     checked
 =============================== ====== ============================ ========= ==========
-``top_motion_accuracy_b16``     pass   96.9% of 350 textured blocks 145,642   2,013 s
+``top_random_s11``              pass   232x72, 8 frames             210,533   1,550 s
+``top_motion_read_error_b16``   pass   96x96, read errors in frames 122,929   586 s
+                                       5 to 7, 9 frames
+``top_motion_accuracy_b16``     pass   96.9% of 350 textured blocks 145,644   685 s
                                        within a quarter pixel
                                        (limit 95%), 11 frames
-``top_motion_read_error_b16``   pass   96x96, read errors in frames 122,952   1,171 s
-                                       5 to 7, 9 frames
-``top_random_s11``              pass   232x72, 8 frames             210,533   1,303 s
 =============================== ====== ============================ ========= ==========
 
-In all three runs the check of section 4.1 found every control output known
-at every edge after reset. The machine ran other jobs at the same
-time, so the wall times are longer than those of an idle machine.
+In all three runs the check of section 4.1 found every control output known at
+every edge after reset. The machine ran other jobs at the same time, so the
+wall times are longer than those of an idle machine.
 
 5 Known Issues and Limits
 =========================
 
-The list below gives the open issues of these targets.
+The list below gives the open issues and limits of these targets.
 
-* ``make pnr`` fails. In both runs of section 2.2 the router left
-  violations (886 and 1,545) at the M4 pin edges of ``fakeregfile_128x64``
-  macros and the flow stopped after detailed routing. No routed or extracted
-  timing, final utilisation or final DRC count exists for this RTL. Wider
-  room in front of the pins did not help. The pin access of this macro was
-  not checked on its own, and neither another RAM macro for these arrays nor
-  a change to the supply wires at its pin edge has been tried.
-* Detailed routing of the reduced netlist needs about 11 GB. On the shared
-  machine the kernel stopped it once for lack of memory.
-* The worst setup path after the clock tree runs from ``i_rst_n`` through
-  its buffer tree to an AXI valid output, with 20% of the period. It missed
-  by 0.1 ps after the clock tree of the second run and was recovered at
-  global route. It can fail again after extraction.
+* The routed netlist is not proved equal to the RTL. ``make equiv`` proves a
+  netlist of the same RTL synthesized with the units kept, every module of
+  it (section 3.3), but the layout flow lays out the flat netlist of
+  ``make synth-reduced``, which is not proved, and it flattens any netlist it
+  reads unless ``OPENROAD_HIERARCHICAL`` is set, which has not been tried.
+* The layout is of the reduced build. The full build (414 macros) has not
+  been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
+* The worst setup paths are combinational paths between ports: the APB read
+  data from the select and enable inputs (+95.4 ps) and the AXI4 valid
+  outputs from ``i_rst_n`` through their output gates. The second kind
+  missed by 84.9 ps after the clock tree of the fourth run and was recovered
+  at global route. Both depend on where the pins are placed.
 * The minimum port delays are taken from the clock pin of
   ``u_regs.slverr_r``, which stands for the far side's clock. A port whose
   far flip-flop is clocked earlier than this pin is checked optimistically
   for hold. The maximum delays are given from ``i_clk``, so input paths are
-  timed with the insertion delay (680 ps to 765 ps at WC) as extra margin
-  and output paths without it.
+  timed with the insertion delay (about 530 ps to 580 ps at WC) as extra
+  margin and output paths without it.
 * ``layout/pins.tcl`` keeps pins off edges that face a macro within 25 um.
-  In the second run it excluded 31 edge segments and left 1,039 slots for
-  the 837 port bits, and the port nets measured 332,127 um (half-perimeter)
-  against 137,796 um in the first run, where no macro was near an edge.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
-* Equivalence is not proved for the whole netlist. ``vtnr_composer_refine``
-  and ``vtnr_input`` gave no answer within 4,800 s each, and the flat netlist
-  that is laid out is not the one that is proved (section 3.2).
+* Detailed routing of the reduced netlist needs about 11 GB.
 * The gate-level runs use the synthesized netlist, not the routed one, and
   run without timing. The macro views return the RAM models' data, so they
   do not show the undefined read data that the real macros give after an
   idle cycle.
-* The full build (258 macros) has not been laid out.
-* The layout figures of sections 1 and 2 were measured on revision 8afe61b
-  and on the RTL of f917514, which is the RTL of this build. The figures of
-  sections 3 and 4 were measured on revision 8afe61b, whose RTL differs from
-  this build's in the DMA pools and the write splitters only. The gate-level
-  runs replaced ``dv/tb/tb_unit_waits.svh`` by empty functions, because that
-  revision's testbench reads nets between the units. The testbench now leaves
-  those counters out when ``VTNR_GATE_LEVEL`` is defined, which ``make gate``
-  does, and ``make gate`` has not been run since. The targets read the work
-  tree by default, so they must be run again on later revisions.
+* The targets read the work tree by default, so they must be run again on
+  later revisions.

@@ -72,9 +72,11 @@ so that an equal fit keeps fewer and larger macros. Single-port arrays use
 ``fakeram7_256x256``, ``fakeram7_2048x39``, ``fakeram7_64x256``,
 ``fakeram7_128x64`` or ``fakeram7_256x32``, which have no write mask. A
 one-read one-write array cannot be made from one-port macros, so it uses
-``fakeregfile_128x64``, ``fakeregfile_64x64`` or ``fakeregfile_32x46``, which
-have a read and a write port, with the write mask tied high and both port
-clocks on ``i_clk``.
+``fakeregfile_64x64`` or ``fakeregfile_32x46``, which have a read and a write
+port, with the write mask tied high and both port clocks on ``i_clk``. The
+platform's ``fakeregfile_128x64`` is not used. Its M4 supply wires end
+0.024 um from its M4 pins, and the router left hundreds of spacing faults at
+those pins in two layout runs (``doc/layout.rst`` section 2.2).
 
 The read is registered inside the macro, as in the model. The row of a deep
 array is decoded from the upper address bits into the chip enables, and the
@@ -97,12 +99,12 @@ Instance                                           Macro                Macros
 ================================================== ==================== =======
 ``u_linebuf.u_ram``                                fakeram7_256x256     48
 ``u_cache.g_ref[*].u_ref_cache.g_bank[*].u_bank``  fakeram7_256x256     16
-``u_coarse.u_band.u_ram``                          fakeregfile_128x64   32
-``u_coarse.u_cur.u_ram``                           fakeregfile_128x64   32
-``u_composer.u_band.g_bank[*].u_ram``              fakeregfile_128x64   32
-``u_input.u_dec.u_acc_ram``                        fakeregfile_128x64   8
-``u_input.u_bsum.u_out.u_ram``                     fakeregfile_128x64   8
-``u_input.u_bsum.u_acc_ram``                       fakeregfile_128x64   4
+``u_coarse.u_band.u_ram``                          fakeregfile_64x64    64
+``u_coarse.u_cur.u_ram``                           fakeregfile_64x64    64
+``u_composer.u_band.g_bank[*].u_ram``              fakeregfile_64x64    64
+``u_input.u_dec.u_acc_ram``                        fakeregfile_32x46    32
+``u_input.u_bsum.u_out.u_ram``                     fakeregfile_32x46    32
+``u_input.u_bsum.u_acc_ram``                       fakeregfile_32x46    16
 ``u_input.u_dec.u_data_fifo.u_ram``                fakeregfile_64x64    4
 ``u_writeout.u_data_fifo.u_ram``                   fakeregfile_32x46    6
 ``u_field_writer.u_data_fifo.u_ram``               fakeregfile_32x46    6
@@ -128,33 +130,46 @@ tree and port buffers that layout will add. The unbuffered slack is a timing
 of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many loads has no buffer tree and is sized for
 one load. Hold is not timed at this step. The table below gives the figures
-of the full build of this RTL, read from ``timing_summary.txt``, and of the
-reduced build of the revision before the changes to the DMA pools, the write
-splitters and the decimated band, which is the netlist of the first layout
-run (``doc/layout.rst``).
+of the full and the reduced build of this RTL, read from
+``timing_summary.txt``. The reduced netlist is the one that passed layout
+(``doc/layout.rst``), written from a copy of this RTL without its newest
+assertions, which synthesis leaves out.
 
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
-                                                      (previous revision)
 ================================== ================== ======================
-Cells                              805,714            796,192
-Flip-flops                         172,281            174,419
-Macros                             258                108
-Total area                         330,555 um2        184,743 um2
-Macro area                         215,058 um2        69,942 um2
-Flip-flop area                     50,240 um2         50,863 um2
-Other logic area                   65,258 um2         63,938 um2
-Estimated worst slack              +17 ps             +47 ps
-Unbuffered worst slack             +161.2 ps          -27.8 ps
-Unbuffered total negative slack    0 ps               -27.8 ps
-Unbuffered failing endpoints       0                  1
+Cells                              809,890            795,185
+Flip-flops                         172,740            174,395
+Macros                             414                120
+Total area                         350,605 um2        186,997 um2
+Macro area                         233,760 um2        72,144 um2
+Flip-flop area                     50,373 um2         50,856 um2
+Other logic area                   66,472 um2         63,998 um2
+Estimated worst slack              +18 ps             +62 ps
+Unbuffered worst slack             -34.1 ps           +139.8 ps
+Unbuffered total negative slack    -34.1 ps           0 ps
+Unbuffered failing endpoints       1                  0
 Unbuffered failures at macro pins  0                  0
-Wall time                          285 s              638 s
+Threads                            2                  4
+Wall time                          282 s              631 s
 ================================== ================== ======================
 
-Both runs used 2 threads. The table below gives the worst unbuffered path
-of each unit that failed in the runs of ``make synth`` that led to this RTL,
-with the change that removed it.
+The estimate of the full build names the path from ``i_rst_n`` through its
+output gate to ``o_m_axi_wvalid`` as its latest, and that of the reduced
+build the composer refinement's current-block select
+(``u_composer.u_refine.slot_r`` to ``p1_cur_r``). The one unbuffered failure
+of the full build runs from the decimator's column register
+(``u_input.u_dec.s4_column_r``) to the count of its data FIFO. Its first net
+drives 61 loads from a single inverter, which the unbuffered timing leaves
+unbuffered (1,315 ps on that net alone), and the estimate with buffers meets
+the clock on it. The run before the ready flip-flops, on RTL that differs
+only in those, failed instead at 12 endpoints of the read pool's shared
+count (-180.6 ps, on nets of the read arbiter with 35 to 37 loads), and the
+run before that met the clock unbuffered (+161.2 ps).
+
+The table below gives the worst unbuffered path of each unit that failed in
+the earlier runs of ``make synth`` that led to this RTL, with the change that
+removed it.
 
 ================================ ================================== ========= ========== =========================================
 Start point                      End point                          Endpoints Worst      Removed by
@@ -178,15 +193,16 @@ unbuffered results of one run do not bound those of another.
 5 Known Issues and Limits
 =========================
 
-* The unbuffered results differ between runs of the same RTL, as section 4.1
-  shows, so a single run does not bound the worst path.
-* The reset reaches the valid and ready outputs and ``o_irq`` through a tree
-  shared with other loads. In the runs before the last one the estimate
-  named a path from ``i_rst_n`` to a video or AXI4 valid or ready output as
-  its latest (10 ps to spare at ``o_s_axis_tready``). A separate copy of the
-  reset for the output gates would give it room. In the last run the latest
-  path is the fine search's operand select into its SAD array
-  (``u_fine.u_search.arr_fx_r`` to ``u_array.pair_s1_r``, 17 ps).
+* The unbuffered results differ between runs of nearly the same RTL, as
+  section 4.1 shows, so a single run does not bound the worst path. The
+  last three full runs gave +161.2 ps, -180.6 ps (read pool) and -34.1 ps
+  (decimator FIFO count), each failure on high-fanout nets that the
+  estimate buffers.
+* The reset reaches the valid outputs and ``o_s_axis_tready`` through
+  output gates, as the specification requires them low in the cycle in
+  which the reset is sampled. The estimate of the full build names the path
+  from ``i_rst_n`` to ``o_m_axi_wvalid`` as its latest (+18 ps), and layout
+  met these paths in the fourth run of ``doc/layout.rst``.
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.

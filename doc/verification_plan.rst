@@ -129,6 +129,14 @@ Lost v1 and its substitute                    ``composer_lost_*``, ``composer_fi
                                               ``model_scenarios``
 Random register sets over the whole range     ``top_random_s11`` to ``s16``,
                                               ``seq_random_s31`` to ``s36``
+Register sets changed between frames with     ``config_random_*``,
+motion, refused commits, FLUSH and ENABLE     ``top_motion_random_*``
+Error ranges, channel holds, resets in        ``fault_random_*``
+traffic, STATUS and error records under
+traffic
+Write data whole before its request           ``a_w_no_data_wait`` and the
+                                              requesters' ``a_data_whole`` in every
+                                              top-level test
 ============================================= =============================================
 
 5 Targets
