@@ -24,7 +24,7 @@ import time
 from pathlib import Path
 
 MODULE_RE = re.compile(r"^module\s+(\S+?)\s*\(")
-INSTANCE_RE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+INSTANCE_RE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 VARIANT_RE = re.compile(r"^(.+?)__[0-9a-f]+$")
 BOX_RE = re.compile(r"^// (\S+): (\S+) #\((.*)\)$")
 CELLS_RE = re.compile(r"\[FLOW-040\] (\d+) cells")
