@@ -184,6 +184,36 @@ The worst setup paths run from the APB select through the register read
 multiplexer to the read data port, as the specification makes the read
 data valid in the access phase without a wait state.
 
+2.4 Layout With the Units Kept
+------------------------------
+
+``make pnr PNR_UNITS=1`` lays out the netlist of ``make equiv`` (section 3)
+with its modules kept (``OPENROAD_HIERARCHICAL``) and with repair told to
+add no port to a module and to remove none. With the units kept, the macro
+placer lines the die edges with macros, so pins are kept only off the edges
+of macros closer to the die edge than the core margin. One run, on the
+netlist of revision b15903a, passed with the figures below, read the same
+way as those of section 2.2.
+
+======================================== ================
+Figure                                   Units kept
+======================================== ================
+Die area                                 513,498 um2
+Cell area                                203,873 um2
+Utilisation of the core                  42.1%
+Hold buffers, clock tree and global      464 and 5,434
+route stages
+Setup worst slack, WC                    +189.3 ps
+Setup worst slack, BC                    +382.3 ps
+Hold worst slack, WC                     +53.6 ps
+Hold worst slack, BC                     +7.3 ps
+Router violations                        0
+Wall time                                2,047 s
+Measured by                              ``make pnr PNR_UNITS=1``
+======================================== ================
+
+The routed netlist keeps all 27 modules, but its proof fails (section 3.4).
+
 3 Equivalence
 =============
 
@@ -244,10 +274,8 @@ The netlist that is proved is the one that ``make equiv`` writes
 that ``make pnr`` lays out, which is the flat netlist of
 ``make synth-reduced``. Both are built from the same RTL with the same script
 and settings, but the kept borders change the logic next to them, so the flat
-netlist is not proved. The layout flow flattens the netlist it reads. With
-``OPENROAD_HIERARCHICAL`` set it keeps the modules, and with their ports kept
-unchanged the proved netlist could be laid out in its place and the routed
-netlist proved unit by unit. This has not been tried. The table below compares
+netlist is not proved. The layout flow flattens the netlist it reads unless
+it is told to keep the modules (section 2.4). The table below compares
 the two netlists of this RTL.
 
 ========================================= ================= =================
@@ -262,7 +290,7 @@ Measured by                               ``make            ``make equiv``
 
 The netlist with the units kept has 7.0% more cells, 6.1% more registers and
 4.0% more area, because registers and logic that are equal on both sides of a
-border are no longer shared. It has not been laid out.
+border are no longer shared. Its layout is given in section 2.4.
 
 3.3 Results
 -----------
@@ -313,6 +341,23 @@ Every module is proved, so ``make equiv`` passes at revision b15903a. The
 whole target took about 13.5 minutes. This revision drives the AXI ready
 outputs and the interrupt from flip-flops in ``vtnr_dma`` and ``vtnr_regs``,
 and these are part of the proved netlist.
+
+3.4 Routed Netlist
+------------------
+
+The routed netlist of section 2.4 was proved module by module with
+``make equiv EQ_NETLIST=...``, with the settings of section 3.3. Six of the
+27 modules were proved equivalent: the two SAD arrays, ``vtnr_stats``,
+``vtnr_emitter``, ``vtnr_regs`` and ``vtnr_input_slice``. The checker refused
+the other 21, ``vtnr_top`` among them, because an output port of the module
+has no driver in the routed netlist. Where a unit drives several output bits
+from one net (for example the constant and repeated address bits of
+``o_rd_req`` in ``vtnr_coarse``), layout removed the buffers behind those
+bits, connected the loads in the next unit to the one remaining net and left
+the other port bits unconnected. The routed design keeps its function
+across the border, but each unit alone no longer drives all of its ports, so
+no unit-by-unit proof of it can pass. The routed netlist is therefore not
+proved.
 
 4 Gate-Level Tests
 ==================
@@ -366,11 +411,12 @@ wall times are longer than those of an idle machine.
 
 The list below gives the open issues and limits of these targets.
 
-* The routed netlist is not proved equal to the RTL. ``make equiv`` proves a
-  netlist of the same RTL synthesized with the units kept, every module of
-  it (section 3.3), but the layout flow lays out the flat netlist of
-  ``make synth-reduced``, which is not proved, and it flattens any netlist it
-  reads unless ``OPENROAD_HIERARCHICAL`` is set, which has not been tried.
+* The routed netlist is not proved equal to the RTL. ``make equiv`` proves
+  every module of a netlist of the same RTL synthesized with the units kept
+  (section 3.3). That netlist also routes (section 2.4), but layout moves
+  repeated output bits across unit borders, so only 6 of the 27 modules of
+  the routed netlist are proved (section 3.4). Keeping a buffer behind every
+  port of a unit during layout has not been tried.
 * The layout is of the reduced build. The full build (414 macros) has not
   been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
 * The worst setup paths are combinational paths between ports: the APB read
