@@ -157,22 +157,20 @@ The rules below decide a bin where the sample is not a plain value.
 5 Results
 =========
 
-The figures below were measured by ``make coverage`` with five jobs, in a run
-of ``.ci/run`` on a clean copy of this build before the decimated band was
-changed to read one line per request. Of the 216 tests run, 213 wrote data.
-The three without data are ``top_motion_accuracy_b8`` and
-``top_motion_random_rderr_b8`` and ``_b16``, which failed as known issues on
-that build, so their points are not counted. The two ``rderr`` tests pass on
-this build.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run``
+on a clean copy of this build's RTL and tests, with six jobs. Of the 227
+tests, 226 wrote data, all of them taken from the runs of ``make test``. The
+one without data is ``top_motion_accuracy_b8``, which fails as a known issue,
+so its points are not counted.
 
 The table below gives the totals.
 
 =========== ================= ======= ========
 Figure      Points hit        Percent Target
 =========== ================= ======= ========
-Line        2849 / 2905       98.1    90
-Branch      4145 / 4202       98.6    90
-Covergroup  97 / 106 bins     91.5    Every bin
+Line        2886 / 2942       98.1    90
+Branch      4217 / 4268       98.8    90
+Covergroup  105 / 106 bins    99.1    Every bin
 =========== ================= ======= ========
 
 The table below lists the design units below 90%, as the tool reports them.
@@ -190,19 +188,15 @@ Design unit                     Figure Points hit  Percent
 
 The bins include the covergroups of the cache testbench (``cg_post``,
 ``cg_read`` and ``cg_refill``), and every one of them was hit. The missed
-points of the units above were not examined. The 9 bins that no test
-hit are all listed in ``dv/coverage/unhit_bins.txt`` with their reasons: a
-start of frame before the first commit with ENABLE set, read errors placed on
-the decimated and field regions of a reference slot, with both responses,
-and write errors on the decimated and field regions.
+points of the units above were not examined. The one bin that no test hit
+is listed in ``dv/coverage/unhit_bins.txt`` with its reason: a start of frame
+with ENABLE set before the first commit.
 
 6 Known Issues
 ==============
 
-* The bins listed in ``dv/coverage/unhit_bins.txt`` are reached by no test:
-  a start of frame before the first commit with ENABLE set, read errors on
-  the decimated and field bands, and write errors on the decimated and field
-  regions.
+* The bin listed in ``dv/coverage/unhit_bins.txt`` is reached by no test: a
+  start of frame with ENABLE set before the first commit.
 * The slot bin of ``cg_hold`` counts every start of frame held with ENABLE
   high and a committed set once six frames have begun, so a hold for another
   reason in that state is counted as a busy slot.
