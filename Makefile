@@ -18,7 +18,7 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test test-sim test-four-state test-model clean \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-sim test-four-state test-model clean \
         synth synth-reduced pnr equiv gate
 
 all: lint elab test
@@ -29,7 +29,7 @@ all: lint elab test
 
 DEFINES_reduced := VTNR_MAX_WIDTH=512 VTNR_MAX_HEIGHT=512
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@echo "lint: verilator, full build"
@@ -43,6 +43,14 @@ lint-slang:
 	slang --quiet -f $(RTL_F) --top $(TOP)
 	@echo "lint: slang, reduced build"
 	slang --quiet $(addprefix -D,$(DEFINES_reduced)) -f $(RTL_F) --top $(TOP)
+
+# Every RTL file must be left unchanged by the formatter's defaults.
+lint-format:
+	@echo "lint: format of rtl/*.sv"
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
+	@status=0; for file in rtl/*.sv; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	done; exit $$status
 
 # =============================================================================
 # Elaboration by synthesis

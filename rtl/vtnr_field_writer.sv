@@ -93,9 +93,11 @@ module vtnr_field_writer
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      item_r      <= i_item;
+      item_r <= i_item;
       item_slot_r <= ctx.slot;
-      item_base_r <= {slot_base_of(ctx.cfg, ctx.slot) + PAGE_W'(ctx.geom.field_offset), PAGE_BITS'(0)};
+      item_base_r <= {
+        slot_base_of(ctx.cfg, ctx.slot) + PAGE_W'(ctx.geom.field_offset), PAGE_BITS'(0)
+      };
     end
   end
 

@@ -3,33 +3,33 @@
 // =============================================================================
 
 module vtnr_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                i_valid,
-  output logic                o_ready,
-  input  logic [WIDTH-1:0]    i_data,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
 
-  output logic                o_valid,
-  input  logic                i_ready,
-  output logic [WIDTH-1:0]    o_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data,
 
-  output logic [COUNT_W-1:0]  o_count
+    output logic [COUNT_W-1:0] o_count
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned READ_ENTRIES = 2 ** PTR_W;
 
-  logic [WIDTH-1:0]   mem_r [DEPTH];
-  logic [WIDTH-1:0]   read_table [READ_ENTRIES];
-  logic [PTR_W-1:0]   wr_ptr_r;
-  logic [PTR_W-1:0]   wr_ptr_nxt;
-  logic [PTR_W-1:0]   rd_ptr_r;
-  logic [PTR_W-1:0]   rd_ptr_nxt;
+  logic [  WIDTH-1:0] mem_r      [       DEPTH];
+  logic [  WIDTH-1:0] read_table [READ_ENTRIES];
+  logic [  PTR_W-1:0] wr_ptr_r;
+  logic [  PTR_W-1:0] wr_ptr_nxt;
+  logic [  PTR_W-1:0] rd_ptr_r;
+  logic [  PTR_W-1:0] rd_ptr_nxt;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
   logic               push;
@@ -53,7 +53,9 @@ module vtnr_fifo #(
     if (pop) begin
       rd_ptr_nxt = (rd_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
     end
-    case ({push, pop})
+    case ({
+      push, pop
+    })
       2'b10:   count_nxt = count_r + 1'b1;
       2'b01:   count_nxt = count_r - 1'b1;
       default: count_nxt = count_r;
@@ -93,10 +95,13 @@ module vtnr_fifo #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= COUNT_W'(DEPTH));
-  a_valid_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data));
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+  a_valid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule

@@ -10,14 +10,14 @@ package vtnr_fine_pkg;
   // Windows
   // ===========================================================================
 
-  localparam int unsigned WIN_SIDE  = FINE_WINDOW;  // 22 at 16x16, 14 used at 8x8
+  localparam int unsigned WIN_SIDE = FINE_WINDOW;  // 22 at 16x16, 14 used at 8x8
   localparam int unsigned WIN_ROW_W = $clog2(WIN_SIDE);
-  localparam int unsigned TILE      = 8;  // side of one array slice
+  localparam int unsigned TILE = 8;  // side of one array slice
   localparam int unsigned TILE_SPAN = TILE + 1;  // reference samples per slice side
-  localparam int unsigned SUB_SIDE  = TILE + 6;  // window side of one slice, 14
-  localparam int unsigned SHIFT_W   = 3;  // integer offset into the window
+  localparam int unsigned SUB_SIDE = TILE + 6;  // window side of one slice, 14
+  localparam int unsigned SHIFT_W = 3;  // integer offset into the window
   localparam int unsigned MAX_SHIFT = 5;
-  localparam int unsigned SECOND_X  = MAX_BLOCK + 6 - SEG_PIXELS;  // 5, second read of a 16x16 line
+  localparam int unsigned SECOND_X = MAX_BLOCK + 6 - SEG_PIXELS;  // 5, second read of a 16x16 line
 
   typedef logic [PIXEL_W-1:0] pixel_t;
   typedef pixel_t [WIN_SIDE-1:0] win_line_t;
@@ -31,11 +31,11 @@ package vtnr_fine_pkg;
 
   localparam int unsigned CENTRE_W = 6;  // signed full pixels, -16 to 16
   localparam int unsigned LENGTH_W = 8;  // |vx| + |vy|, up to 128
-  localparam int unsigned GRID     = 5;  // candidate grid side of a round
-  localparam int unsigned GRID_N   = GRID * GRID;
+  localparam int unsigned GRID = 5;  // candidate grid side of a round
+  localparam int unsigned GRID_N = GRID * GRID;
 
   typedef logic signed [CENTRE_W-1:0] centre_t;
-  typedef logic signed [VEC_W+1:0]    wide_vec_t;
+  typedef logic signed [VEC_W+1:0] wide_vec_t;
 
   // search settings of one block, fixed while it is searched
   typedef struct packed {

@@ -3,20 +3,20 @@
 // =============================================================================
 
 module vtnr_ram_1r1w_model #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic               i_clk,
-  input  logic               i_wr_en,
-  input  logic [ADDR_W-1:0]  i_wr_addr,
-  input  logic [WIDTH-1:0]   i_wr_data,
-  input  logic               i_rd_en,
-  input  logic [ADDR_W-1:0]  i_rd_addr,
-  output logic [WIDTH-1:0]   o_rd_data
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
 );
 
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin

@@ -3,19 +3,19 @@
 // =============================================================================
 
 module vtnr_ram_sp_model #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 256,
-  localparam int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 256,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic               i_clk,
-  input  logic               i_en,
-  input  logic               i_we,
-  input  logic [ADDR_W-1:0]  i_addr,
-  input  logic [WIDTH-1:0]   i_wdata,
-  output logic [WIDTH-1:0]   o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin
@@ -31,7 +31,8 @@ module vtnr_ram_sp_model #(
   assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
-  a_addr_range: assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH));
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH));
 `endif
 
 endmodule
