@@ -202,12 +202,24 @@ module vtnr_coarse
       load_state_r <= LOAD_IDLE;
     end else begin
       case (load_state_r)
-        LOAD_IDLE:  if (head_pop) load_state_r <= LOAD_PREP;
-        LOAD_PREP:  load_state_r <= LOAD_PLACE;
+        LOAD_IDLE: begin
+          if (head_pop) begin
+            load_state_r <= LOAD_PREP;
+          end
+        end
+        LOAD_PREP: load_state_r <= LOAD_PLACE;
         LOAD_PLACE: load_state_r <= LOAD_WAIT;
-        LOAD_WAIT:  if (load_ready) load_state_r <= LOAD_READ;
-        LOAD_READ:  if (reads_idle) load_state_r <= LOAD_DONE;
-        default:    load_state_r <= LOAD_IDLE;
+        LOAD_WAIT: begin
+          if (load_ready) begin
+            load_state_r <= LOAD_READ;
+          end
+        end
+        LOAD_READ: begin
+          if (reads_idle) begin
+            load_state_r <= LOAD_DONE;
+          end
+        end
+        default: load_state_r <= LOAD_IDLE;
       endcase
     end
   end
@@ -251,6 +263,16 @@ module vtnr_coarse
   logic [            7:0]                  penalty_r;
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      has_ref_r <= 1'b0;
+      block16_r <= 1'b0;
+    end else if (load_state_r == LOAD_PREP) begin
+      has_ref_r <= i_ctx_table[load_desc_r.ctx].ref_avail[0];
+      block16_r <= i_ctx_table[load_desc_r.ctx].cfg.block16;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     logic [2:0] steps;
     pos_t       width_max;
     pos_t       height_max;
@@ -274,8 +296,6 @@ module vtnr_coarse
         support_y_r[k] <= clamp(y_base + pos_t'(k), height_max);
       end
 
-      has_ref_r        <= i_ctx_table[load_desc_r.ctx].ref_avail[0];
-      block16_r        <= i_ctx_table[load_desc_r.ctx].cfg.block16;
       steps_r          <= steps;
       dec_width_max_r  <= width_max;
       dec_height_max_r <= height_max;
@@ -387,24 +407,37 @@ module vtnr_coarse
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_state_r == LOAD_WAIT) begin
-      band_row_r      <= '0;
-      band_line_r     <= band_first_r;
-      band_half_r     <= 1'b0;
-      window_failed_r <= 1'b0;
-    end else if (band_busy_r) begin
-      band_half_r <= !band_row_end;
-      if (band_row_end) begin
-        band_row_r  <= band_row_r + 1'b1;
-        band_line_r <= band_line_r + pos_t'(1);
+    if (!i_rst_n) begin
+      band_row_r       <= '0;
+      band_line_r      <= '0;
+      band_half_r      <= 1'b0;
+      window_failed_r  <= 1'b0;
+      band_data_row_r  <= '0;
+      band_data_half_r <= 1'b0;
+      band_data_end_r  <= 1'b0;
+    end else begin
+      if (load_state_r == LOAD_WAIT) begin
+        band_row_r      <= '0;
+        band_line_r     <= band_first_r;
+        band_half_r     <= 1'b0;
+        window_failed_r <= 1'b0;
+      end else if (band_busy_r) begin
+        band_half_r <= !band_row_end;
+        if (band_row_end) begin
+          band_row_r  <= band_row_r + 1'b1;
+          band_line_r <= band_line_r + pos_t'(1);
+        end
+        if (!band_half_r) begin
+          window_failed_r <= window_failed_r || line_bad;
+        end
       end
-      if (!band_half_r) begin
-        window_failed_r <= window_failed_r || line_bad;
-      end
+      band_data_row_r  <= band_row_r;
+      band_data_half_r <= band_half_r;
+      band_data_end_r  <= band_row_end;
     end
-    band_data_row_r  <= band_row_r;
-    band_data_half_r <= band_half_r;
-    band_data_end_r  <= band_row_end;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (band_data_r && !band_data_half_r) begin
       band_hold_r <= band_rd_data;
     end
@@ -444,18 +477,29 @@ module vtnr_coarse
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_state_r == LOAD_WAIT) begin
-      cur_line_r <= '0;
-      cur_half_r <= 1'b0;
-    end else if (cur_busy_r) begin
-      cur_half_r <= !cur_line_end;
-      if (cur_line_end) begin
-        cur_line_r <= cur_line_r + 1'b1;
+    if (!i_rst_n) begin
+      cur_line_r      <= '0;
+      cur_half_r      <= 1'b0;
+      cur_data_line_r <= '0;
+      cur_data_half_r <= 1'b0;
+      cur_data_end_r  <= 1'b0;
+    end else begin
+      if (load_state_r == LOAD_WAIT) begin
+        cur_line_r <= '0;
+        cur_half_r <= 1'b0;
+      end else if (cur_busy_r) begin
+        cur_half_r <= !cur_line_end;
+        if (cur_line_end) begin
+          cur_line_r <= cur_line_r + 1'b1;
+        end
       end
+      cur_data_line_r <= cur_line_r;
+      cur_data_half_r <= cur_half_r;
+      cur_data_end_r  <= cur_line_end;
     end
-    cur_data_line_r <= cur_line_r;
-    cur_data_half_r <= cur_half_r;
-    cur_data_end_r  <= cur_line_end;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (cur_data_r && !cur_data_half_r) begin
       cur_hold_r <= cur_rd_data;
     end
@@ -588,10 +632,18 @@ module vtnr_coarse
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_ref_r  <= 1'b0;
+      search_lost_r <= 1'b0;
+    end else if (transfer) begin
+      search_ref_r  <= has_ref_r;
+      search_lost_r <= has_ref_r && window_failed_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (transfer) begin
       search_desc_r <= load_desc_r;
-      search_ref_r <= has_ref_r;
-      search_lost_r <= has_ref_r && window_failed_r;
       search_range_r <= pixel_pos_t'(range_r);
       search_size_r <= 6'(block_pixels(block16_r) + DIM_W'(2 * FINE_MARGIN));
       search_block_x_r <= block16_r ? pixel_pos_t'({load_desc_r.bx, 4'b0000}) :

@@ -143,18 +143,23 @@ module vtnr_coarse_band
   assign look_ctx = demand ? i_start_ctx : follow_ctx_r;
 
   always_ff @(posedge i_clk) begin
-    look_ctx_r <= look_ctx;
-    look_r.valid <= i_ctx_table[look_ctx].valid;
-    look_r.frame <= i_ctx_table[look_ctx].frame;
-    look_r.has_ref <= i_ctx_table[look_ctx].ref_avail[0];
-    look_r.slot <= i_ctx_table[look_ctx].ref_slot[0];
-    look_r.block16 <= i_ctx_table[look_ctx].cfg.block16;
-    look_r.height <= i_ctx_table[look_ctx].geom.dec_height;
-    look_r.stride <= i_ctx_table[look_ctx].geom.dec_stride;
-    look_r.offset <= i_ctx_table[look_ctx].geom.dec_offset;
-    look_r.slot_base <= base_of(
-        i_ctx_table[look_ctx].cfg.slot_base, i_ctx_table[look_ctx].ref_slot[0]
-    );
+    if (!i_rst_n) begin
+      look_ctx_r <= '0;
+      look_r     <= '0;
+    end else begin
+      look_ctx_r <= look_ctx;
+      look_r.valid <= i_ctx_table[look_ctx].valid;
+      look_r.frame <= i_ctx_table[look_ctx].frame;
+      look_r.has_ref <= i_ctx_table[look_ctx].ref_avail[0];
+      look_r.slot <= i_ctx_table[look_ctx].ref_slot[0];
+      look_r.block16 <= i_ctx_table[look_ctx].cfg.block16;
+      look_r.height <= i_ctx_table[look_ctx].geom.dec_height;
+      look_r.stride <= i_ctx_table[look_ctx].geom.dec_stride;
+      look_r.offset <= i_ctx_table[look_ctx].geom.dec_offset;
+      look_r.slot_base <= base_of(
+          i_ctx_table[look_ctx].cfg.slot_base, i_ctx_table[look_ctx].ref_slot[0]
+      );
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -259,7 +264,10 @@ module vtnr_coarse_band
 
   // A frame's first line follows the last line of the frame before it.
   always_ff @(posedge i_clk) begin
-    if (fetch_state_r == FETCH_IDLE && held_r[fetch_at_r] && pipe_idle) begin
+    if (!i_rst_n) begin
+      fetch_line_r <= '0;
+      fetch_addr_r <= '0;
+    end else if (fetch_state_r == FETCH_IDLE && held_r[fetch_at_r] && pipe_idle) begin
       fetch_line_r <= '0;
       fetch_addr_r <= fetch_frame.addr;
     end else begin
@@ -285,10 +293,17 @@ module vtnr_coarse_band
   // The limits are registered. A request takes three cycles to issue, so
   // each is up to date before the next line is checked.
   always_ff @(posedge i_clk) begin
-    room_r      <= POS_W'(fetch_pos_r - low_pos_r) < POS_W'(DEC_BAND_ROWS);
-    more_r      <= fetch_line_r < LINE_W'(fetch_frame.height);
-    last_r      <= fetch_line_r + 1'b1 == LINE_W'(fetch_frame.height);
-    committed_r <= fetch_line_r < commit_lines;
+    if (!i_rst_n) begin
+      room_r      <= 1'b0;
+      more_r      <= 1'b0;
+      last_r      <= 1'b0;
+      committed_r <= 1'b0;
+    end else begin
+      room_r      <= POS_W'(fetch_pos_r - low_pos_r) < POS_W'(DEC_BAND_ROWS);
+      more_r      <= fetch_line_r < LINE_W'(fetch_frame.height);
+      last_r      <= fetch_line_r + 1'b1 == LINE_W'(fetch_frame.height);
+      committed_r <= fetch_line_r < commit_lines;
+    end
   end
 
   assign fetch_go   = (fetch_state_r == FETCH_RUN) && pipe_idle && room_r && more_r && committed_r;
@@ -433,12 +448,10 @@ module vtnr_coarse_band
   // ===========================================================================
 
   // The bursts of a line hold no beat of another line, so a failed beat
-  // fails exactly its own line. Each ring line also keeps the context it was
-  // fetched for.
-  logic [DEC_BAND_ROWS-1:0]            failed_r;
-  logic [DEC_BAND_ROWS-1:0][CTX_W-1:0] line_ctx_r;
-  logic [DEC_BAND_ROWS-1:0]            mark;
-  logic [DEC_BAND_ROWS-1:0]            clear;
+  // fails exactly its own line.
+  logic [DEC_BAND_ROWS-1:0] failed_r;
+  logic [DEC_BAND_ROWS-1:0] mark;
+  logic [DEC_BAND_ROWS-1:0] clear;
 
   always_comb begin
     mark  = '0;
@@ -458,14 +471,6 @@ module vtnr_coarse_band
       failed_r <= '0;
     end else begin
       failed_r <= (failed_r & ~clear) | mark;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int index = 0; index < DEC_BAND_ROWS; index++) begin
-      if (clear[index]) begin
-        line_ctx_r[index] <= plan_ctx_r;
-      end
     end
   end
 
@@ -493,8 +498,18 @@ module vtnr_coarse_band
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [POS_W-1:0] held_lines;
-  logic [POS_W-1:0] rx_lead;
+  logic [        POS_W-1:0]            held_lines;
+  logic [        POS_W-1:0]            rx_lead;
+  logic [DEC_BAND_ROWS-1:0][CTX_W-1:0] line_ctx_r;
+
+  // context each ring line was fetched for
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < DEC_BAND_ROWS; index++) begin
+      if (clear[index]) begin
+        line_ctx_r[index] <= plan_ctx_r;
+      end
+    end
+  end
 
   assign held_lines = fetch_pos_r - low_pos_r;
   assign rx_lead    = fetch_pos_r - rx_pos_r;

@@ -143,7 +143,10 @@ module vtnr_coarse_search
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n) begin
+      cand_x_r <= '0;
+      cand_y_r <= '0;
+    end else if (take) begin
       cand_x_r <= -step_t'(i_steps);
       cand_y_r <= -step_t'(i_steps);
     end else if (issue_r) begin

@@ -98,7 +98,6 @@ module vtnr_composer_band
   logic         [        INDEX_W-1:0]                   req_start_r;
   logic                                                 req_valid_r;
   dma_rd_req_t                                          req_r;
-  logic         [           BY_W-1:0]                   req_sent_row_r;
   logic         [          OUT_W-1:0]                   outstanding;
   logic         [         RING_W-1:0]                   req_pos;
   logic                                                 ring_room;
@@ -148,9 +147,11 @@ module vtnr_composer_band
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= 1'b0;
+      active_r  <= 1'b0;
+      block16_r <= 1'b0;
     end else if (i_start) begin
-      active_r <= 1'b1;
+      active_r  <= 1'b1;
+      block16_r <= i_start_block16;
     end
   end
 
@@ -162,7 +163,6 @@ module vtnr_composer_band
       base_r     <= i_start_base;
       blocks_x_r <= i_start_blocks_x;
       blocks_y_r <= i_start_blocks_y;
-      block16_r  <= i_start_block16;
       range_r    <= i_start_range;
       height_r   <= i_start_height;
     end
@@ -194,8 +194,13 @@ module vtnr_composer_band
   end
 
   always_ff @(posedge i_clk) begin
-    low_row_r  <= block16_r ? BY_W'(low_y >>> 4) : BY_W'(low_y >>> 3);
-    high_row_r <= block16_r ? BY_W'(high_y >>> 4) : BY_W'(high_y >>> 3);
+    if (!i_rst_n) begin
+      low_row_r  <= '0;
+      high_row_r <= '0;
+    end else begin
+      low_row_r  <= block16_r ? BY_W'(low_y >>> 4) : BY_W'(low_y >>> 3);
+      high_row_r <= block16_r ? BY_W'(high_y >>> 4) : BY_W'(high_y >>> 3);
+    end
   end
 
   // The bounds follow the settings taken at the start one cycle later.
@@ -246,12 +251,11 @@ module vtnr_composer_band
 
   always_ff @(posedge i_clk) begin
     if (req_issue) begin
-      req_r.addr     <= base_r + ADDR_W'({req_start_r[INDEX_W-1:1], 5'b00000});
-      req_r.beats    <= REQ_BEATS_W'((32'(blocks_x_r) + 32'(req_start_r[0]) + 32'd1) >> 1);
-      req_r.ctx      <= ctx_r;
-      req_r.frame    <= frame_r;
-      req_r.slot     <= slot_r;
-      req_sent_row_r <= req_row_r;
+      req_r.addr  <= base_r + ADDR_W'({req_start_r[INDEX_W-1:1], 5'b00000});
+      req_r.beats <= REQ_BEATS_W'((32'(blocks_x_r) + 32'(req_start_r[0]) + 32'd1) >> 1);
+      req_r.ctx   <= ctx_r;
+      req_r.frame <= frame_r;
+      req_r.slot  <= slot_r;
     end
   end
 
@@ -342,10 +346,18 @@ module vtnr_composer_band
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rd_valid) begin
-      beat_data_r  <= i_rd_data;
+    if (!i_rst_n) begin
+      beat_last_r  <= 1'b0;
+      beat_error_r <= 1'b0;
+    end else if (i_rd_valid) begin
       beat_last_r  <= i_rd_last;
       beat_error_r <= i_rd_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      beat_data_r <= i_rd_data;
     end
   end
 
@@ -402,7 +414,9 @@ module vtnr_composer_band
   assign bank_rd_addr = {query_pos, COL_W'(i_entry_ex >> 1)};
 
   always_ff @(posedge i_clk) begin
-    if (i_entry_rd) begin
+    if (!i_rst_n) begin
+      rd_bank_r <= 1'b0;
+    end else if (i_entry_rd) begin
       rd_bank_r <= i_entry_ex[0];
     end
   end
@@ -429,6 +443,15 @@ module vtnr_composer_band
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [BY_W-1:0] req_sent_row_r;
+
+  // row of the request on offer
+  always_ff @(posedge i_clk) begin
+    if (req_issue) begin
+      req_sent_row_r <= req_row_r;
+    end
+  end
+
   a_read_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid |-> i_slot_commit[o_rd_req.slot].field_rows > req_sent_row_r);

@@ -180,8 +180,8 @@ module vtnr_dma_rd
       .o_data (ar_out)
   );
 
-  // Valid and ready outputs are gated with the reset so that they are low in
-  // the cycle that first samples the reset, before the flops have cleared.
+  // Valid outputs are gated with the reset so that they are low in the cycle
+  // that first samples the reset, before the flops have cleared.
   assign o_arvalid = ar_valid && i_rst_n;
   assign o_arid    = AXI_ID_W'(ar_out.id);
   assign o_araddr  = {ar_out.addr, BEAT_SHIFT'(0)};
@@ -245,12 +245,6 @@ module vtnr_dma_rd
         .o_data (track_head[i]),
         .o_count(count)
     );
-
-`ifndef SYNTHESIS
-    a_track_matches_pool :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(count) + 32'(take_r[i]) == 32'(pool_count[i]));
-`endif
   end
 
   // ===========================================================================
@@ -418,6 +412,9 @@ module vtnr_dma_rd
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[i] |-> track_ready[i]);
     a_no_grant_while_stepping :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[i] |-> !take[i]);
+    a_track_matches_pool :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(g_track[i].count) + 32'(take_r[i]) == 32'(pool_count[i]));
   end
 
   a_ar_hold :

@@ -178,8 +178,8 @@ module vtnr_dma_wr
       .o_data (aw_out)
   );
 
-  // Valid and ready outputs are gated with the reset so that they are low in
-  // the cycle that first samples the reset, before the flops have cleared.
+  // Valid outputs are gated with the reset so that they are low in the cycle
+  // that first samples the reset, before the flops have cleared.
   assign o_awvalid = aw_valid && i_rst_n;
   assign o_awid    = AXI_ID_W'(aw_out.id);
   assign o_awaddr  = {aw_out.addr, BEAT_SHIFT'(0)};
@@ -328,11 +328,6 @@ module vtnr_dma_wr
         .o_data (track_head[i]),
         .o_count(count)
     );
-
-`ifndef SYNTHESIS
-    a_track_matches_pool :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) == 32'(pool_count[i]));
-`endif
   end
 
   // ===========================================================================
@@ -431,6 +426,9 @@ module vtnr_dma_wr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take[i] |-> track_ready[i]);
     a_no_grant_while_stepping :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[i] |-> !take[i]);
+    a_track_matches_pool :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(g_track[i].count) == 32'(pool_count[i]));
   end
 
   a_aw_hold :

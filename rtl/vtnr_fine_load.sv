@@ -39,7 +39,10 @@ module vtnr_fine_load
     input  logic       i_cache_req_ready,
     output cache_req_t o_cache_req,
     input  logic       i_cache_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the pixels are already clamped into the frame, so the outside flags are not read
     input  cache_rsp_t i_cache_rsp
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned POS_W = DIM_W + 2;
@@ -392,13 +395,6 @@ module vtnr_fine_load
   window_t                 window_r;
   logic                    poison_r;
   logic                    rsp_poison;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the pixels are already clamped into the frame
-  logic                    rsp_outside;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rsp_outside = |i_cache_rsp.outside || i_cache_rsp.line_outside;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -167,8 +167,15 @@ module vtnr_fine_search
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
+    if (!i_rst_n) begin
+      mask_r <= '0;
+    end else if (issue) begin
       mask_r <= mask_left;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
       base_r <= base;
     end
   end
@@ -207,18 +214,30 @@ module vtnr_fine_search
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
+    if (!i_rst_n) begin
+      cand_quad_r        <= '0;
+      cand_first_r       <= 1'b0;
+      cand_last_r        <= 1'b0;
+      cand_block_first_r <= 1'b0;
+      cand_round_last_r  <= 1'b0;
+      cand_block_last_r  <= 1'b0;
+    end else if (issue) begin
       cand_quad_r        <= block16 ? quad_r : '0;
-      cand_ox_r          <= SHIFT_W'(offset_x);
-      cand_oy_r          <= SHIFT_W'(offset_y);
-      cand_fx_r          <= vec.x[1:0];
-      cand_fy_r          <= vec.y[1:0];
       cand_first_r       <= !block16 || (quad_r == '0);
       cand_last_r        <= slice_last;
-      cand_vec_r         <= vec;
       cand_block_first_r <= first;
       cand_round_last_r  <= round_last;
       cand_block_last_r  <= block_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      cand_ox_r  <= SHIFT_W'(offset_x);
+      cand_oy_r  <= SHIFT_W'(offset_y);
+      cand_fx_r  <= vec.x[1:0];
+      cand_fy_r  <= vec.y[1:0];
+      cand_vec_r <= vec;
     end
   end
 
@@ -290,7 +309,11 @@ module vtnr_fine_search
   end
 
   always_ff @(posedge i_clk) begin
-    if (cand_valid_r) begin
+    if (!i_rst_n) begin
+      arr_first_r <= 1'b0;
+      arr_last_r  <= 1'b0;
+      arr_tag_r   <= '0;
+    end else if (cand_valid_r) begin
       arr_first_r <= cand_first_r;
       arr_last_r <= cand_last_r;
       arr_tag_r.vec <= cand_vec_r;
@@ -299,10 +322,15 @@ module vtnr_fine_search
       arr_tag_r.block_first <= cand_block_first_r;
       arr_tag_r.round_last <= cand_round_last_r;
       arr_tag_r.block_last <= cand_block_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cand_valid_r) begin
       arr_fx_r <= cand_fx_r;
       arr_fy_r <= cand_fy_r;
-      ref_r <= slice_ref;
-      cur_r <= slice_cur;
+      ref_r    <= slice_ref;
+      cur_r    <= slice_cur;
     end
   end
 
@@ -366,13 +394,23 @@ module vtnr_fine_search
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (sad_valid && (sad_tag.block_first || better)) begin
+      best_vec_r    <= sad_tag.vec;
+      best_length_r <= sad_tag.length;
+      best_sad_r    <= sad;
+    end
+  end
+
   // The next round's neighbours are found for every result, beside the
   // comparison, so that a new round can start in the cycle after its winner.
   always_ff @(posedge i_clk) begin
-    if (sad_valid && (sad_tag.block_first || better)) begin
-      best_vec_r       <= sad_tag.vec;
-      best_length_r    <= sad_tag.length;
-      best_sad_r       <= sad;
+    if (!i_rst_n) begin
+      best_half_x_r    <= '0;
+      best_half_y_r    <= '0;
+      best_quarter_x_r <= '0;
+      best_quarter_y_r <= '0;
+    end else if (sad_valid && (sad_tag.block_first || better)) begin
       best_half_x_r    <= near_ok(sad_tag.vec.x, 3'd2, cfg_r.range);
       best_half_y_r    <= near_ok(sad_tag.vec.y, 3'd2, cfg_r.range);
       best_quarter_x_r <= near_ok(sad_tag.vec.x, 3'd1, cfg_r.range);

@@ -360,10 +360,7 @@ module vtnr_regs
     end
   end
 
-  // The interrupt must be low in the cycle in which reset is first sampled,
-  // before the flop has been cleared, so the reset gates the output.
   assign o_irq            = irq_r;
-
   assign o_cfg            = cfg_r;
   assign o_enable         = enable_r;
   assign o_commit_pending = commit_r;

@@ -92,8 +92,7 @@ module vtnr_seq_sched
   // Descriptor register
   // ===========================================================================
 
-  // No estimator is present, so vectors, SADs and deviations are zero and
-  // every reference that the frame has is offered as valid.
+  // zero vectors, present references valid
   always_comb begin
     desc_nxt            = '0;
     desc_nxt.ctx        = row_head.ctx;

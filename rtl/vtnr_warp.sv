@@ -58,6 +58,12 @@ module vtnr_warp
   localparam int unsigned EVEN_LINES = MAX_BLOCK / 2 + 1;  // lines 0, 2, .. 16
   localparam int unsigned ODD_LINES = MAX_BLOCK / 2;  // lines 1, 3, .. 15
   localparam int unsigned RELEASE_DEPTH = 2;
+  localparam int unsigned EVEN_DEPTH = 2 * EVEN_LINES;
+  localparam int unsigned ODD_DEPTH = 2 * ODD_LINES;
+  localparam int unsigned CUR_DEPTH = 2 * MAX_BLOCK;
+  localparam int unsigned EVEN_ADDR_W = $clog2(EVEN_DEPTH);
+  localparam int unsigned ODD_ADDR_W = $clog2(ODD_DEPTH);
+  localparam int unsigned CUR_ADDR_W = $clog2(CUR_DEPTH);
 
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
@@ -82,6 +88,21 @@ module vtnr_warp
     HALF_READY   = 2'd2,
     HALF_OUTPUT  = 2'd3
   } half_e;
+
+  function automatic logic [EVEN_ADDR_W-1:0] even_address(input logic half,
+                                                          input logic [3:0] entry);
+    return half ? EVEN_ADDR_W'(EVEN_LINES) + EVEN_ADDR_W'(entry) : EVEN_ADDR_W'(entry);
+  endfunction
+
+  function automatic logic [ODD_ADDR_W-1:0] odd_address(input logic half, input logic [2:0] entry);
+    return {half, entry};
+  endfunction
+
+  // lines j and j+1 are entry j/2 of the odd store and entry j/2 of the even
+  // store, except that an odd j takes the next even entry
+  function automatic logic [EVEN_ADDR_W-1:0] read_even_of(input logic half, input logic [3:0] line);
+    return even_address(half, 4'(line[3:1]) + 4'(line[0]));
+  endfunction
 
   // ===========================================================================
   // Descriptor queue
@@ -417,31 +438,9 @@ module vtnr_warp
   // ===========================================================================
 
   // Even and odd window lines sit in separate RAMs so that lines j and j+1 of
-  // every reference are read in the same cycle.
-  localparam int unsigned EVEN_DEPTH = 2 * EVEN_LINES;
-  localparam int unsigned ODD_DEPTH = 2 * ODD_LINES;
-  localparam int unsigned CUR_DEPTH = 2 * MAX_BLOCK;
-  localparam int unsigned EVEN_ADDR_W = $clog2(EVEN_DEPTH);
-  localparam int unsigned ODD_ADDR_W = $clog2(ODD_DEPTH);
-  localparam int unsigned CUR_ADDR_W = $clog2(CUR_DEPTH);
-
-  function automatic logic [EVEN_ADDR_W-1:0] even_address(input logic half,
-                                                          input logic [3:0] entry);
-    return half ? EVEN_ADDR_W'(EVEN_LINES) + EVEN_ADDR_W'(entry) : EVEN_ADDR_W'(entry);
-  endfunction
-
-  function automatic logic [ODD_ADDR_W-1:0] odd_address(input logic half, input logic [2:0] entry);
-    return {half, entry};
-  endfunction
-
-  // lines j and j+1 are entry j/2 of the odd store and entry j/2 of the even
-  // store, except that an odd j takes the next even entry
-  function automatic logic [EVEN_ADDR_W-1:0] read_even_of(input logic half, input logic [3:0] line);
-    return even_address(half, 4'(line[3:1]) + 4'(line[0]));
-  endfunction
-
-  // read enables and addresses, one copy per reference so that each flop
-  // drives the macros of its own reference only
+  // every reference are read in the same cycle. The read enables and
+  // addresses are kept once per reference, so each flop drives the macros of
+  // its own reference only.
   logic [  NUM_REFS-1:0]                  read_en_r;
   logic [  NUM_REFS-1:0][EVEN_ADDR_W-1:0] read_even_addr_r;
   logic [  NUM_REFS-1:0][ ODD_ADDR_W-1:0] read_odd_addr_r;

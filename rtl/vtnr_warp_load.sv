@@ -126,16 +126,27 @@ module vtnr_warp_load
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      ctx_r       <= i_ctx;
+    if (!i_rst_n) begin
+      block16_r   <= 1'b0;
+      odd_block_r <= 1'b0;
+      size_r      <= '0;
+      last_line_r <= '0;
+      load_r      <= '0;
+    end else if (i_start) begin
       block16_r   <= block16;
       odd_block_r <= i_bx[0];
-      word_r      <= block16 ? LB_WORD_W'(i_bx) : LB_WORD_W'(i_bx >> 1);
-      lb_line_r   <= i_lb_line;
       size_r      <= size;
       last_line_r <= lines_in - 1'b1;
       load_r      <= i_load;
-      handle_r    <= i_handle;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      ctx_r     <= i_ctx;
+      word_r    <= block16 ? LB_WORD_W'(i_bx) : LB_WORD_W'(i_bx >> 1);
+      lb_line_r <= i_lb_line;
+      handle_r  <= i_handle;
       for (int k = 0; k < NUM_REFS; k++) begin
         x0_r[k]       <= pos_t'(block_x) + (pos_t'(i_vec[k].x) >>> 2);
         y0_r[k]       <= pos_t'(block_y) + (pos_t'(i_vec[k].y) >>> 2);
