@@ -517,7 +517,8 @@ fine search    a block starts only while the search is idle, with a range of
 fine loader    the context of an accepted block has a range of 4 to 16, a
                block is taken only when loaded, and a line or window response
                answers a request of the block in hand
-composer front context ranges are 4 to 16 and constant
+composer front the context of an offered or a held block has a range of 4 to
+               16, and a held block keeps the range it was taken with
 composer       a ready slot keeps its settings until it is freed, and one that
 refinement     is not bypassed has 1 to 3 references, a range of 4 to 16 and
                the predictors of those references within the range
@@ -532,27 +533,44 @@ tile slots     a handle is taken only when the table has room, walked after
 ============== ================================================================
 
 The FIFOs, the arbiter and the median unit have no assumption besides reset.
-The last tile slot contract is wider than the unit's own assertion
-``a_alloc_idle``, as section 7 explains.
+Reset in the first cycle is given by every testbench and is not asserted in
+the RTL.
 
-The contracts of the fine search, the loader and the refinement are checked
-in every simulation of the units by the input checks listed below, which sit
-in the assertion sections of the units themselves.
+Every other contract is checked in every simulation of its unit, at unit and
+top level, by the input checks listed below. They sit in the assertion
+sections of the units themselves.
 
 ============== ================================================================
 Unit           RTL assertions
 ============== ================================================================
+vtnr_dma_split ``a_req_aligned``, ``a_req_beats``, ``a_take_valid``
+vtnr_dma_pool  ``a_issue_id``, ``a_issue_allowed``, ``a_done_id``,
+               ``a_done_counted``
+vtnr_seq_slots ``a_alloc_slot``, ``a_alloc_free``, ``a_ack_writing``,
+               ``a_ack_requester``, ``a_ack_row_order``, ``a_ack_row_room``,
+               ``a_rd_issue_slot``, ``a_rd_count_limit``, ``a_rd_done_counted``
 fine search    ``a_start_idle``, ``a_start_range``, ``a_start_centre``,
                ``a_start_mask``
 fine loader    ``a_accept_range``, ``a_take_done``, ``a_lb_rsp_expected``,
                ``a_cache_rsp_expected``
+composer front ``a_desc_range_legal``, ``a_held_range_legal``,
+               ``a_range_taken``, ``a_range_kept``
 composer       ``a_slot_legal``, ``a_slot_kept``, ``a_pred_kept``
 refinement
+sequencer      ``a_frame_end_open``, ``a_frame_end_own``, ``a_filtered_valid``,
+               ``a_filtered_closed``, ``a_emitted_valid``, ``a_emitted_closed``,
+               ``a_cut_valid``
+tile slots     ``a_take_room``, ``a_walk_live``, ``a_release_oldest``,
+               ``a_walk_strips``, ``a_beat_pending``, ``a_done_beat``,
+               ``a_alloc_idle``, ``a_alloc_no_walk``, ``a_alloc_no_walk_take``
 ============== ================================================================
 
-The contract of the composer front is not asserted in its RTL, as section 7
-states. The contracts of the other units were not compared with their RTL
-assertions.
+The composer front proof assumes its contract in the form of these four
+assertions and no more, so a range may change on a context that holds no
+block. The pool, the slot ring, the sequencer and the tile slots assert their
+contracts on their own registers (counts, open frame, live handles), where
+the wrappers read a record taken at the ports. The two forms were matched by
+reading the wrappers and the RTL, not by a proof.
 
 6 Simulation of the properties
 ==============================
@@ -612,19 +630,26 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
   search only on a take, with the loader's settings and mask. This is argued
   from the connection, not proved on the two units together. The search's
   input checks of section 5 run it in simulation.
-* The composer front proof assumes that every context range is 4 to 16 and
-  constant. No RTL assertion checks this contract.
 * The sequencer proof leaves the commit check results and the format and base
   change flags free, takes write acknowledgements and read bursts as free
   inputs without the slot ring's contracts, and leaves the block scheduler
   out of its cone. Its pipeline events follow the contracts of section 5.
 * The tile slot proof reports an error as a failed induction step, without a
   trace from reset, as section 4.13 states. Its cover task runs 12 cycles.
-* The tile slot proof needs the allocation contract of section 5. The unit's
-  own assertion ``a_alloc_idle`` asks only that no tile of the slot is pinned
-  or pending. With that alone, a walker hit waiting in the decide stage on a
-  tile of the slot is pinned in the same cycle as the tile is emptied, and the
-  unit's assertion ``a_pinned_present`` fails in simulation. The sequencer
+* The tile slots are proved at 8 tile slots and 4 handles, where the package
+  holds 128 tile slots and 32 handles a reference. The prove task was also run
+  at 16 tile slots with 4 handles and at 8 tile slots with 8 handles, through
+  a copy of ``cache_slots.sby`` with a 300 s limit. In both, the base case
+  passed and the induction step did not finish within 300 s, so neither size
+  is among the tasks. These runs shared the machine with simulator builds,
+  and the prove task at 8 tile slots and 4 handles took 386 s under the same
+  load (``sby`` with one job).
+* The tile slot proof needs the allocation contract of section 5, not only
+  ``a_alloc_idle``, which asks that no tile of the slot is pinned or pending.
+  With that alone, a walker hit waiting in the decide stage on a tile of the
+  slot is pinned in the same cycle as the tile is emptied, and the unit's
+  assertion ``a_pinned_present`` fails in simulation. ``a_alloc_no_walk`` and
+  ``a_alloc_no_walk_take`` check the rest of the contract. The sequencer
   does not allocate a slot that a holding context references (section 4.12),
   which is taken to keep every walk off such a slot.
 

@@ -626,6 +626,14 @@ module vtnr_cache_slots
     i_slot_alloc_valid |-> !(walk_active_r && (walk_slot_r == i_slot_alloc)) &&
                            !(t1_valid_r && (t1_tag_r.slot == i_slot_alloc)) &&
                            !(t2_valid_r && (t2_tag_r.slot == i_slot_alloc)));
+  a_alloc_no_walk_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_alloc_valid |-> !(walk_take && (i_walk_slot == i_slot_alloc)));
+
+  // window shape
+  a_walk_strips :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_valid |-> i_walk_window.last_strip < WIN_STRIP_W'(WIN_STRIPS));
 `endif
 
 endmodule

@@ -267,7 +267,10 @@ module vtnr_composer_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_EVAL) begin
+    if (!i_rst_n) begin
+      row_failed_r   <= 1'b0;
+      field_failed_r <= 1'b0;
+    end else if (state_r == ST_EVAL) begin
       row_failed_r   <= 1'b0;
       field_failed_r <= sticky_r[desc_r.ctx] && !frame_first;
     end else if (row_failed_now) begin
@@ -372,7 +375,9 @@ module vtnr_composer_front
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_EVAL) begin
+    if (!i_rst_n) begin
+      posted_r <= '0;
+    end else if (state_r == ST_EVAL) begin
       posted_r <= '0;
     end else if (state_r == ST_ISSUE) begin
       posted_r <= refs_avail;
@@ -490,6 +495,24 @@ module vtnr_composer_front
         (wide_t'(o_item_pred[index].x) <= limit) && (wide_t'(o_item_pred[index].x) >= -limit)
         && (wide_t'(o_item_pred[index].y) <= limit) && (wide_t'(o_item_pred[index].y) >= -limit));
   end
+
+  // context range of an offered and a held block
+  a_desc_range_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_desc_valid |-> ctx_in.cfg.search_range >= RANGE_W'(MIN_RANGE)
+      && ctx_in.cfg.search_range <= RANGE_W'(MAX_RANGE));
+  a_held_range_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    desc_valid_r |-> ctx.cfg.search_range >= RANGE_W'(MIN_RANGE)
+      && ctx.cfg.search_range <= RANGE_W'(MAX_RANGE));
+  a_range_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> ctx.cfg.search_range == $past(
+      ctx_in.cfg.search_range
+  ));
+  a_range_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_valid_r && !push |=> $stable(
+      ctx.cfg.search_range
+  ));
 `endif
 
 endmodule

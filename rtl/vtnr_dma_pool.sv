@@ -256,6 +256,10 @@ module vtnr_dma_pool #(
     end
   end
 
+  a_issue_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> 32'(i_issue_id) < N);
+  a_done_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> 32'(i_done_id) < N);
   a_issue_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_allow[i_issue_id]);
   a_done_counted :

@@ -337,9 +337,9 @@ module vtnr_seq
   assign o_sof_grant        = sof_grant_r;
   assign o_slot_alloc_valid = alloc_valid_r;
   assign o_slot_alloc       = alloc_slot_r;
-  assign o_sof_ctx     = sof_ctx_r;
-  assign o_frame_count = frame_count_r;
-  assign o_active      = active_r;
+  assign o_sof_ctx          = sof_ctx_r;
+  assign o_frame_count      = frame_count_r;
+  assign o_active           = active_r;
 
   // ===========================================================================
   // Previous frame
@@ -648,6 +648,17 @@ module vtnr_seq
   a_wr_ack_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_ack_valid |-> ctx_table[i_wr_ack.ctx].valid && ctx_table[i_wr_ack.ctx].slot == i_wr_ack.slot);
+
+  // frame events against the open frame
+  a_frame_end_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_end |-> !sof_grant_r && (i_frame_end_ctx == sof_ctx_r));
+  a_filtered_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_filtered |-> !(frame_open_r && (i_frame_filtered_ctx == sof_ctx_r)));
+  a_emitted_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_emitted |-> !(frame_open_r && (i_frame_emitted_ctx == sof_ctx_r)));
 
   // a slot that is referenced cannot be given to a new frame
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_assert

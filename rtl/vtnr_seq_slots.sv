@@ -46,7 +46,7 @@ module vtnr_seq_slots
   // Issue and completion reports reach the sequencer in different cycles, so
   // a slot can count one burst more than the pool holds for a cycle.
   localparam int unsigned RD_COUNT_MAX = MAX_RD_OUTSTANDING + 1;
-  localparam int unsigned RD_COUNT_W   = $clog2(RD_COUNT_MAX + 1);
+  localparam int unsigned RD_COUNT_W = $clog2(RD_COUNT_MAX + 1);
 
   logic         [NUM_SLOTS-1:0]                 writing_r;
   logic         [NUM_SLOTS-1:0]                 writing_nxt;
@@ -216,6 +216,12 @@ module vtnr_seq_slots
       i_wr_ack.row == ((i_wr_ack.requester == 2'(WR_STRIP)) ? commit_r[i_wr_ack.slot].pix_rows
         : (i_wr_ack.requester == 2'(WR_DEC)) ? commit_r[i_wr_ack.slot].dec_rows
         : commit_r[i_wr_ack.slot].field_rows));
+  a_ack_row_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_ack_valid && i_wr_ack.row_last |->
+      ((i_wr_ack.requester == 2'(WR_STRIP)) ? commit_r[i_wr_ack.slot].pix_rows
+        : (i_wr_ack.requester == 2'(WR_DEC)) ? commit_r[i_wr_ack.slot].dec_rows
+        : commit_r[i_wr_ack.slot].field_rows) < rows_r[i_wr_ack.slot]);
   a_ack_requester :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_ack_valid |-> i_wr_ack.requester < 2'(NUM_WR));

@@ -72,33 +72,38 @@ module vtnr_composer_front_props
   // Ranges of the contexts
   // ===========================================================================
 
-  logic [NUM_CTX-1:0][RANGE_W-1:0] range_r;
-  logic                            ranges_legal;
-  logic                            pred_in_range;
-  logic                            held_in_range;
-  limit_t                          item_limit;
+  logic   [RANGE_W-1:0] offered_range;
+  logic   [RANGE_W-1:0] held_range;
+  logic   [RANGE_W-1:0] kept_range_r;
+  logic                 kept_r;
+  logic                 range_legal;
+  logic                 pred_in_range;
+  logic                 held_in_range;
+  limit_t               item_limit;
 
   function automatic logic vec_within(input vec_t vec, input limit_t limit);
     return (limit_t'(vec.x) <= limit) && (limit_t'(vec.x) >= -limit) &&
         (limit_t'(vec.y) <= limit) && (limit_t'(vec.y) >= -limit);
   endfunction
 
+  function automatic logic range_within(input logic [RANGE_W-1:0] range);
+    return (range >= RANGE_W'(MIN_RANGE)) && (range <= RANGE_W'(MAX_RANGE));
+  endfunction
+
+  assign offered_range = i_ctx_table[i_desc.ctx].cfg.search_range;
+  assign held_range    = i_ctx_table[u_front.desc_r.ctx].cfg.search_range;
+
+  // The range of an offered or held block is legal, and a held block keeps
+  // the range it was taken with. These are the unit's assertions
+  // a_desc_range_legal, a_held_range_legal, a_range_taken and a_range_kept.
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      range_r[c] <= i_ctx_table[c].cfg.search_range;
-    end
+    kept_r       <= i_rst_n && (u_front.take || (u_front.desc_valid_r && !u_front.push));
+    kept_range_r <= u_front.take ? offered_range : held_range;
   end
 
-  // every context's range is legal and does not change while its blocks pass
-  always_comb begin
-    ranges_legal = 1'b1;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (i_ctx_table[c].cfg.search_range < RANGE_W'(MIN_RANGE) ||
-          i_ctx_table[c].cfg.search_range > RANGE_W'(MAX_RANGE)) begin
-        ranges_legal = 1'b0;
-      end
-    end
-  end
+  assign range_legal = (!i_desc_valid || range_within(offered_range)) &&
+      (!u_front.desc_valid_r || range_within(held_range)) &&
+      (!kept_r || held_range == kept_range_r);
 
   assign item_limit = limit_t'({i_ctx_table[o_item_desc.ctx].cfg.search_range, 2'b00});
 
@@ -130,11 +135,8 @@ module vtnr_composer_front_props
     if (!started_r) begin
       assume (!i_rst_n);
     end
-    assume (ranges_legal);
-    if (started_r) begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        assume (i_ctx_table[c].cfg.search_range == range_r[c]);
-      end
+    if (started_r && i_rst_n) begin
+      assume (range_legal);
     end
   end
 
@@ -171,9 +173,9 @@ module vtnr_composer_front_props
     end
   end
 
-  m_ranges_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ranges_legal)
-  else fail("testbench set a range outside 4 to 16");
+  m_range_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) range_legal)
+  else fail("testbench set a range outside 4 to 16 or changed a held one");
 
   a_pred_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pred_in_range)
