@@ -46,6 +46,7 @@ module vtnr_input_dec
   localparam int unsigned LANE_W = $clog2(STRIP_PIXELS);
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 5);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam int unsigned PUSH_COPIES = STRIP_PIXELS + 2;  // lanes, header, FIFO
 
   logic        [ GROUP_SUM_W-1:0]              run_r;
   logic        [ GROUP_SUM_W-1:0]              run_sum;
@@ -85,6 +86,16 @@ module vtnr_input_dec
   logic                                        s4_line_end_r;
   logic        [       CTX_W-1:0]              s4_ctx_r;
   logic        [ DEC_GROUP_W-1:0]              s4_group_r;
+
+  // Lane selects and enables of stage 4 are decoded a stage early, and the
+  // enables are copied so that no flop drives more than one lane. The copies
+  // are kept apart in synthesis, which would otherwise join equal registers.
+  logic        [STRIP_PIXELS-1:0]              s4_below_r;
+  logic        [STRIP_PIXELS-1:0]              s4_at_r;
+  (* keep *)
+  logic        [STRIP_PIXELS-1:0]              s4_write_r;
+  (* keep *)
+  logic        [ PUSH_COPIES-1:0]              s4_push_r;
 
   logic        [     PIXEL_W-1:0]              sample;
   logic        [      LANE_W-1:0]              lane;
@@ -215,16 +226,48 @@ module vtnr_input_dec
 
   // A 16-sample sum stays below 2^20, so the rounded sample fits 16 bits.
   assign sample    = PIXEL_W'((s4_sum_r + ACC_W'(8)) >> 4);
-  assign lane      = s4_column_r[LANE_W-1:0];
+  assign lane      = s3_column_r[LANE_W-1:0];
   assign line_push = s4_valid_r && s4_line_out_r && s4_line_end_r;
-  assign beat_push = s4_valid_r && s4_line_out_r && ((&lane) || s4_line_end_r);
+  assign beat_push = s4_push_r[STRIP_PIXELS+1];
+
+  // stage 4 enables
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_write_r <= '0;
+      s4_push_r  <= '0;
+    end else begin
+      for (int copy = 0; copy < STRIP_PIXELS; copy++) begin
+        s4_write_r[copy] <= s3_valid_r && s3_line_out_r;
+      end
+      for (int copy = 0; copy < PUSH_COPIES; copy++) begin
+        s4_push_r[copy] <= s3_valid_r && s3_line_out_r && ((&lane) || s3_line_end_r);
+      end
+    end
+  end
 
   // lanes past the line end are zero
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      for (int index = 0; index < STRIP_PIXELS; index++) begin
+        if (index < 32'(lane)) begin
+          s4_below_r[index] <= 1'b1;
+          s4_at_r[index]    <= 1'b0;
+        end else if (index == 32'(lane)) begin
+          s4_below_r[index] <= 1'b0;
+          s4_at_r[index]    <= 1'b1;
+        end else begin
+          s4_below_r[index] <= 1'b0;
+          s4_at_r[index]    <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int index = 0; index < STRIP_PIXELS; index++) begin
-      if (index < 32'(lane)) begin
+      if (s4_below_r[index]) begin
         beat_word[index] = beat_r[index];
-      end else if (index == 32'(lane)) begin
+      end else if (s4_at_r[index]) begin
         beat_word[index] = sample;
       end else begin
         beat_word[index] = '0;
@@ -233,8 +276,10 @@ module vtnr_input_dec
   end
 
   always_ff @(posedge i_clk) begin
-    if (s4_valid_r && s4_line_out_r) begin
-      beat_r <= beat_word;
+    for (int index = 0; index < STRIP_PIXELS; index++) begin
+      if (s4_write_r[index]) begin
+        beat_r[index] <= beat_word[index];
+      end
     end
   end
 
@@ -246,17 +291,21 @@ module vtnr_input_dec
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
     end else begin
-      cur_valid_r <= beat_push;
+      cur_valid_r <= s4_push_r[STRIP_PIXELS];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_push) begin
+    if (s4_push_r[STRIP_PIXELS]) begin
       cur_r.ctx   <= s4_ctx_r;
       cur_r.group <= s4_group_r;
       cur_r.beat  <= DEC_BEAT_W'(s4_column_r >> LANE_W);
       cur_r.last  <= s4_line_end_r;
-      cur_r.data  <= beat_word;
+    end
+    for (int index = 0; index < STRIP_PIXELS; index++) begin
+      if (s4_push_r[index]) begin
+        cur_r.data[index*PIXEL_W+:PIXEL_W] <= beat_word[index];
+      end
     end
   end
 
