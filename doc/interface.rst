@@ -395,8 +395,17 @@ A write burst that fails marks its slot failed from the block row that the
 burst belongs to. The frame keeps its position in the history list, so
 reference k always names the same frame. Every later read of that slot's
 frame at or below the failed block row, and of its decimated lines and field
-entries for those rows, is treated as a failed read (section 9.2). A failed
-slot is cleared when the slot is written by a new frame.
+entries for those rows, is treated as a failed read (section 9.2). A field
+burst that starts in the half beat shared with the previous block row
+belongs to that previous row, because a failed burst leaves the whole beat
+undefined. A failed slot is cleared when the slot is written by a new frame.
+
+A read of a row waits only for the writes of its own region up to that row
+(section 9.3), so a write of another region to the same or an earlier row
+can still be unanswered when the read is issued. If that write then fails, only the
+reads issued after its response are treated as failed. This is the one case
+in which the outcome depends on the memory's timing (section 1), and it
+needs a write response later than about one frame period.
 
 7 Frame Storage
 ===============

@@ -100,6 +100,15 @@ sets ``failed`` and lowers ``fail_row`` to its row. The counters of a slot
 restart at zero when a new frame is allocated to it. A reader of rows of a
 slot waits until the matching counter exceeds the last block row it needs.
 
+When ``blocks_x`` is odd, a field row can end on the lower half of a beat,
+and the next row writes that beat again with its own first entry in the upper
+half. The field writer sends this second write as a one-beat request that
+carries the earlier row and is not ``row_last``. A failed second write
+therefore lowers ``fail_row`` to the row whose last entry it overwrote, which
+is the row of the beat's lower entry, as in the reference model. The
+assertion ``a_req_lowest_row`` checks that every field request carries the
+lowest row whose entries it writes.
+
 3.3 Slot holds
 --------------
 
@@ -108,6 +117,23 @@ write of the frame is answered), while a frame in the block references it
 (from that frame's start of frame to its last filtered block), and while a
 read burst to it is in flight (``o_rd_issue`` to ``o_rd_done`` of the DMA). A
 slot is free when nothing holds it. Frame n uses slot n mod 6.
+
+A read that the DMA has taken but not yet issued on AR, in a splitter or the
+AR register slice, holds no slot, and neither does a request that a reader
+still queues for the DMA. Such reads are safe only because every reader
+finishes its requests before its frame drops the reference hold on the slot.
+The assertions below check this in simulation, in the assertion section of
+``vtnr_top``.
+
+====================== =========================================================
+Assertion              Rule
+====================== =========================================================
+a_rd_queued_not_free   No slot with beats taken by the DMA and not yet issued is
+                       free in the sequencer
+a_alloc_not_queued     No slot is allocated while such beats name it
+a_rd_offered_not_free  No read offered to the DMA names a free slot
+a_rd_issue_queued      Every issued burst was counted when its request was taken
+====================== =========================================================
 
 4 Line Buffer
 =============

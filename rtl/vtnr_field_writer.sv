@@ -56,6 +56,7 @@ module vtnr_field_writer
   logic        [      ADDR_W-1:0] beat_addr_r;
   logic        [      ADDR_W-1:0] beat_addr;
   logic                           odd;
+  logic                           shared_beat;  // beat holds the previous row's last entry
   logic                           beat_push;
   logic        [      WORD_W-1:0] beat;
 
@@ -110,6 +111,7 @@ module vtnr_field_writer
   // writes the same beat again with both entries.
   assign frame_first = (item_r.bx == '0) && (item_r.by == '0);
   assign odd         = frame_first ? 1'b0 : odd_r;
+  assign shared_beat = odd && (item_r.bx == '0);
   assign beat_addr   = frame_first ? item_base_r : beat_addr_r;
   assign beat_push   = item_valid_r && (odd || item_r.row_last);
   assign beat        = odd ? {item_r.entry, low_r} : {ENTRY_W'(0), item_r.entry};
@@ -134,10 +136,14 @@ module vtnr_field_writer
   // Request assembly
   // ===========================================================================
 
-  assign burst_addr  = (burst_beats_r == '0) ? beat_addr : burst_addr_r;
+  assign burst_addr = (burst_beats_r == '0) ? beat_addr : burst_addr_r;
   assign burst_beats = burst_beats_r + 1'b1;
-  assign req_push    = beat_push
-                    && (item_r.row_last || (burst_beats == BURST_W'(MAX_BURST_BEATS)));
+
+  // The beat shared with the previous row goes out alone and is charged to
+  // that row. A failed write of it then fails the previous row as well, whose
+  // last entry it overwrites.
+  assign req_push = beat_push && (item_r.row_last || shared_beat
+                 || (burst_beats == BURST_W'(MAX_BURST_BEATS)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,7 +159,7 @@ module vtnr_field_writer
   assign req.beats    = REQ_BEATS_W'(burst_beats);
   assign req.ctx      = item_r.ctx;
   assign req.slot     = item_slot_r;
-  assign req.row      = item_r.by;
+  assign req.row      = shared_beat ? item_r.by - 1'b1 : item_r.by;
   assign req.row_last = item_r.row_last;
 
   // ===========================================================================
@@ -203,6 +209,9 @@ module vtnr_field_writer
   a_frame_last_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     item_valid_r && item_r.frame_last |-> item_r.row_last);
+  a_shared_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    item_valid_r && shared_beat |-> burst_beats_r == '0 && !item_r.row_last);
   a_burst_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(burst_beats_r) < MAX_BURST_BEATS);
   a_item_stable :
@@ -236,6 +245,27 @@ module vtnr_field_writer
       owed_beats <= owed_beats + (req_pop ? 32'(o_wr_req.beats) : 0) - (data_pop ? 1 : 0);
     end
   end
+
+  // row of the lower entry of the burst's first beat
+  logic [BY_W-1:0] low_row_r;
+  logic [BY_W-1:0] burst_row_r;
+  logic [BY_W-1:0] first_row;
+
+  assign first_row = odd ? low_row_r : item_r.by;
+
+  always @(posedge i_clk) begin
+    if (item_valid_r && !odd) begin
+      low_row_r <= item_r.by;
+    end
+    if (beat_push && burst_beats_r == '0) begin
+      burst_row_r <= first_row;
+    end
+  end
+
+  // A request is charged to the lowest row whose entries it writes.
+  a_req_lowest_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_push |-> req.row == ((burst_beats_r == '0) ? first_row : burst_row_r));
 
   a_data_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_pop |-> owed_beats != 0);

@@ -900,6 +900,69 @@ module vtnr_top
   ) && $stable(
       o_m_axi_arqos
   ));
+
+  // reads taken by the DMA and not yet issued
+  // A read holds its slot in the sequencer only from its AR handshake on, so
+  // while it waits in the DMA its slot must be held by something else. Its
+  // beats are counted per slot from the request handshake to the issue
+  // report, which follows AR by one cycle.
+  localparam int unsigned SLOT_CODES = 1 << SLOT_W;
+
+  int unsigned                  rd_queued_beats_r  [SLOT_CODES];
+  int unsigned                  rd_queued_beats_nxt[SLOT_CODES];
+  int unsigned                  ar_beats_r;
+  logic        [SLOT_CODES-1:0] rd_queued;
+  logic        [SLOT_CODES-1:0] rd_queued_r;
+  logic        [SLOT_CODES-1:0] seq_slot_free;
+
+  always_comb begin
+    for (int s = 0; s < SLOT_CODES; s++) begin
+      rd_queued_beats_nxt[s] = rd_queued_beats_r[s];
+      for (int i = 0; i < NUM_RD; i++) begin
+        if (rd_req_valid[i] && rd_req_ready[i] && (rd_req[i].slot == SLOT_W'(s))) begin
+          rd_queued_beats_nxt[s] = rd_queued_beats_nxt[s] + 32'(rd_req[i].beats);
+        end
+      end
+      if (rd_issue && (rd_issue_slot == SLOT_W'(s))) begin
+        rd_queued_beats_nxt[s] = rd_queued_beats_nxt[s] - ar_beats_r;
+      end
+      rd_queued[s] = (rd_queued_beats_r[s] != 0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_beats_r  <= 0;
+      rd_queued_r <= '0;
+      for (int s = 0; s < SLOT_CODES; s++) begin
+        rd_queued_beats_r[s] <= 0;
+      end
+    end else begin
+      ar_beats_r  <= 32'(o_m_axi_arlen) + 1;
+      rd_queued_r <= rd_queued;
+      for (int s = 0; s < SLOT_CODES; s++) begin
+        rd_queued_beats_r[s] <= rd_queued_beats_nxt[s];
+      end
+    end
+  end
+
+  assign seq_slot_free = SLOT_CODES'(u_seq.slot_free);
+
+  a_rd_issue_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_issue |-> rd_queued_beats_r[rd_issue_slot] >= ar_beats_r);
+  a_rd_queued_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_queued & seq_slot_free) == '0);
+  a_alloc_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_alloc_valid |-> !rd_queued_r[slot_alloc]);
+
+  // a read still waiting for the DMA to take it
+  for (genvar i = 0; i < NUM_RD; i++) begin : g_rd_offered_assert
+    a_rd_offered_not_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_req_valid[i] |-> !seq_slot_free[rd_req[i].slot]);
+  end
 `endif
 
 endmodule
