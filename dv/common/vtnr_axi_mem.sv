@@ -63,6 +63,7 @@ module vtnr_axi_mem #(
     int unsigned     beat;
     longint unsigned ready_cycle;
     logic [1:0]      resp;
+    int              fault;
   } burst_t;
 
   typedef struct {
@@ -85,8 +86,35 @@ module vtnr_axi_mem #(
     int unsigned     serial;
   } bresp_t;
 
+  // Data effects of a failed write burst
+  localparam int DATA_DROPPED = 0;
+  localparam int DATA_GARBLED = 1;
+  localparam int DATA_GARBLED_WHOLE = 2;
+
+  // One chosen write burst: the nth burst, counted from 1, whose beats meet
+  // [lo, hi) fails with resp and the given data effect.
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned     nth;
+    logic [1:0]      resp;
+    int              effect;
+    int unsigned     seen;
+  } burst_fault_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    logic [1:0]      resp;
+    int              effect;
+    longint unsigned cycle;
+  } fault_hit_t;
+
   logic            [  DATA_W-1:0] mem                       [longint unsigned];
   err_range_t                     err_ranges                [$];
+  burst_fault_t                   burst_faults              [$];
+  fault_hit_t                     fault_hits                [$];
+  logic            [         7:0] garble_byte = 8'hA5;
 
   burst_t                         rd_bursts                 [$];
   burst_t                         aw_waiting                [$];
@@ -192,6 +220,7 @@ module vtnr_axi_mem #(
     if (!$value$plusargs("mem_wmode=%d", write_mode)) write_mode = 0;
     if (write_mode < 0 || write_mode > 3) $fatal(1, "+mem_wmode=%0d is not 0 to 3", write_mode);
     if (write_mode != 0) $display("memory write mode %0d", write_mode);
+    fault_plusargs();
   end
 
   // ===========================================================================
@@ -235,6 +264,69 @@ module vtnr_axi_mem #(
 
   function automatic void clear_error_ranges();
     err_ranges.delete();
+  endfunction
+
+  // Fails the nth write burst, counted from 1, whose beats meet [lo, hi).
+  // Earlier and later bursts to the same bytes succeed.
+  function automatic void add_burst_fault(longint unsigned lo, longint unsigned hi,
+                                          int unsigned nth, logic [1:0] resp, int effect);
+    burst_fault_t fault;
+    if (nth == 0) $fatal(1, "burst fault at [0x%0h, 0x%0h): bursts count from 1", lo, hi);
+    if (!resp[1])
+      $fatal(1, "burst fault at [0x%0h, 0x%0h): response %0d is not an error", lo, hi, resp);
+    if (effect < DATA_DROPPED || effect > DATA_GARBLED_WHOLE)
+      $fatal(1, "burst fault data effect %0d is not 0 to 2", effect);
+    fault.lo     = lo;
+    fault.hi     = hi;
+    fault.nth    = nth;
+    fault.resp   = resp;
+    fault.effect = effect;
+    fault.seen   = 0;
+    burst_faults.push_back(fault);
+  endfunction
+
+  function automatic void clear_burst_faults();
+    burst_faults.delete();
+    fault_hits.delete();
+  endfunction
+
+  function automatic void set_garble_byte(logic [7:0] value);
+    garble_byte = value;
+  endfunction
+
+  // write bursts failed by a burst fault so far
+  function automatic int unsigned burst_faults_hit();
+    return fault_hits.size();
+  endfunction
+
+  function automatic void burst_fault_hit(int index, output longint unsigned addr,
+                                          output int unsigned len, output logic [1:0] resp);
+    addr = fault_hits[index].addr;
+    len  = fault_hits[index].len;
+    resp = fault_hits[index].resp;
+  endfunction
+
+  // bursts seen so far by burst fault index
+  function automatic int unsigned burst_fault_seen(int index);
+    return burst_faults[index].seen;
+  endfunction
+
+  // +mem_wfail_lo=<hex> +mem_wfail_hi=<hex> [+mem_wfail_nth=<n>]
+  // [+mem_wfail_resp=2|3] [+mem_wfail_data=0|1|2]
+  function automatic void fault_plusargs();
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned     nth = 1;
+    int              resp = 2;
+    int              effect = DATA_DROPPED;
+    if (!$value$plusargs("mem_wfail_lo=%h", lo)) return;
+    if (!$value$plusargs("mem_wfail_hi=%h", hi)) hi = lo + BEAT_BYTES;
+    void'($value$plusargs("mem_wfail_nth=%d", nth));
+    void'($value$plusargs("mem_wfail_resp=%d", resp));
+    void'($value$plusargs("mem_wfail_data=%d", effect));
+    add_burst_fault(lo, hi, nth, 2'(resp), effect);
+    $display("memory fails write burst %0d at [0x%0h, 0x%0h) with %0d, data effect %0d", nth, lo,
+             hi, resp, effect);
   endfunction
 
   function automatic void write_word(longint unsigned addr, logic [DATA_W-1:0] data);
@@ -413,9 +505,32 @@ module vtnr_axi_mem #(
     return w_bursts_taken < aw_seen;
   endfunction
 
+  // The first fault whose count reaches its nth burst decides, and every
+  // fault that the burst meets counts it.
+  function automatic int burst_fault_of(longint unsigned addr, int unsigned len);
+    longint unsigned last_byte = addr + (longint'(len) + 1) * BEAT_BYTES;
+    int              chosen = -1;
+    foreach (burst_faults[i]) begin
+      if (addr < burst_faults[i].hi && last_byte > burst_faults[i].lo) begin
+        burst_faults[i].seen++;
+        if (burst_faults[i].seen == burst_faults[i].nth && chosen < 0) chosen = i;
+      end
+    end
+    return chosen;
+  endfunction
+
   function automatic void write_beat(burst_t burst, wbeat_t beat);
     longint unsigned index = (burst.addr >> BEAT_SHIFT) + longint'(burst.beat);
     logic [DATA_W-1:0] word;
+    if (burst.fault >= 0) begin
+      if (burst_faults[burst.fault].effect == DATA_DROPPED) return;
+      word = mem.exists(index) ? mem[index] : '0;
+      for (int b = 0; b < BEAT_BYTES; b++)
+      if (beat.strb[b] || burst_faults[burst.fault].effect == DATA_GARBLED_WHOLE)
+        word[b*8+:8] = garble_byte;
+      mem[index] = word;
+      return;
+    end
     if (burst.resp[1]) return;
     word = mem.exists(index) ? mem[index] : '0;
     for (int b = 0; b < BEAT_BYTES; b++) if (beat.strb[b]) word[b*8+:8] = beat.data[b*8+:8];
@@ -465,6 +580,19 @@ module vtnr_axi_mem #(
       burst.beat        = 0;
       burst.ready_cycle = 0;
       burst.resp        = range_resp(1'b1, burst.addr, burst.len);
+      burst.fault       = burst_fault_of(burst.addr, burst.len);
+      if (burst.fault >= 0) begin
+        fault_hit_t hit;
+        burst.resp = burst_faults[burst.fault].resp;
+        hit.addr   = burst.addr;
+        hit.len    = burst.len;
+        hit.resp   = burst.resp;
+        hit.effect = burst_faults[burst.fault].effect;
+        hit.cycle  = cycle;
+        fault_hits.push_back(hit);
+        $display("%0t %m: write burst 0x%0h of %0d beats fails with %0d, data effect %0d", $time,
+                 burst.addr, burst.len + 1, burst.resp, hit.effect);
+      end
       if (w_beats.size() > beats_owed()) aw_after_data++;
       aw_waiting.push_back(burst);
       aw_taken++;
@@ -543,6 +671,7 @@ module vtnr_axi_mem #(
       burst.beat        = 0;
       burst.ready_cycle = cycle + longint'(read_latency) - 1;
       burst.resp        = range_resp(1'b0, burst.addr, burst.len);
+      burst.fault       = -1;
       rd_bursts.push_back(burst);
       reads_open++;
       if (reads_open > reads_open_max) reads_open_max = reads_open;

@@ -219,6 +219,8 @@ module tb_top;
   `include "tb_tests_motion_random.svh"
   `include "tb_tests_config_random.svh"
   `include "tb_tests_fault_random.svh"
+  `include "tb_tests_sof_corner.svh"
+  `include "tb_tests_write_fail.svh"
 
   // ===========================================================================
   // Test selection
