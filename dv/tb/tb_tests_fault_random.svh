@@ -24,9 +24,31 @@ typedef struct {
   longint unsigned cycle;
 } fault_record_t;
 
+// A failed burst as the record register would hold it. For a read, first is
+// the first failing beat and last the last beat of the burst.
+typedef struct {
+  logic [31:0]     value;
+  bit   [3:0]      resps;
+  longint unsigned first;
+  longint unsigned last;
+  bit              done;
+} fault_failure_t;
+
+typedef struct {
+  logic [31:0]     value;
+  int              frame;
+  longint unsigned addr;
+  int unsigned     len;
+  int              failure;
+} fault_burst_t;
+
 // An event must have reached STATUS this many cycles after the port event
 // that bounds it.
 localparam int FAULT_SLACK = 8;
+
+// The specification gives no delay from a failed beat or response to the
+// record registers, so a record may trail its burst by this many cycles.
+int unsigned       fault_record_slack = 16;
 
 fault_range_t      fault_ranges     [$];
 bit                fault_have_range [2];
@@ -46,6 +68,18 @@ longint unsigned   fault_cleared    [7];
 fault_stats_seen_t fault_stats_open [$];
 fault_record_t     fault_read_seen [$];
 fault_record_t     fault_write_seen[$];
+
+// memory port watch: bursts by ID, failed bursts by direction, and the
+// frame number and failure of every beat answered, by beat address
+bit                fault_watch      = 1'b0;
+longint unsigned   fault_slot_low   [NUM_SLOTS];
+longint unsigned   fault_slot_high  [NUM_SLOTS];
+int                fault_slot_frame [NUM_SLOTS];
+fault_burst_t      fault_reads_open [16][$];
+fault_burst_t      fault_writes_open[16][$];
+fault_failure_t    fault_failures   [2][$];
+int unsigned       fault_beat_frame [longint unsigned];
+vtnr_model_frame   fault_failed_open[$];
 
 bit                fault_hold       = 1'b0;
 bit                fault_busy       = 1'b0;
@@ -71,6 +105,15 @@ int unsigned       fault_records_read   = 0;
 int unsigned       fault_resets         = 0;
 int unsigned       fault_gaps           = 0;
 int unsigned       fault_quiet_checks   = 0;
+int unsigned       fault_exact_records  = 0;
+int unsigned       fault_exact_several  = 0;
+int unsigned       fault_exact_open     = 0;
+int unsigned       fault_sticky_checks  = 0;
+int unsigned       fault_reset_slots    = 0;
+int unsigned       fault_reset_open     = 0;
+int unsigned       fault_reset_busy     = 0;
+int unsigned       fault_failed_slots   = 0;
+int unsigned       fault_beats_skipped  = 0;
 
 // ===========================================================================
 // Error ranges
@@ -179,6 +222,105 @@ function automatic bit fault_resp_possible(bit is_write, vtnr_model_cfg set, int
 endfunction
 
 // ===========================================================================
+// Memory port watch
+// ===========================================================================
+
+function automatic void fault_map_slots(vtnr_tb_cfg set);
+  vtnr_tb_geom geom = new(set.width, set.height, set.block16);
+  for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    fault_slot_low[slot]  = set.slot_base[slot];
+    fault_slot_high[slot] = set.slot_base[slot] + longint'(geom.slot_pages) * 4096;
+  end
+endfunction
+
+function automatic int fault_slot_of(longint unsigned addr);
+  for (int slot = 0; slot < NUM_SLOTS; slot++)
+  if (addr >= fault_slot_low[slot] && addr < fault_slot_high[slot]) return slot;
+  return -1;
+endfunction
+
+// The slot of a burst holds the newest frame begun in it, because a slot
+// is not given to a new frame while it is read or written. A read by ID k
+// of 0 to 3 is for reference index k, and the bands are for index 0.
+function automatic void fault_take_address(bit is_write, logic [3:0] id, logic [39:0] addr,
+                                           logic [7:0] len);
+  fault_burst_t burst;
+  int           slot = fault_slot_of(longint'(addr));
+  int unsigned  index = (!is_write && id < 4) ? id : 0;
+
+  burst.addr    = longint'(addr);
+  burst.len     = len;
+  burst.failure = -1;
+  burst.frame   = -1;
+  burst.value   = 32'hFFFF_FFFF;
+  if (slot >= 0 && fault_slot_frame[slot] >= 0) begin
+    burst.frame = fault_slot_frame[slot];
+    burst.value = {9'h0, 3'(slot), 2'b00, 2'(index), 16'(burst.frame + (is_write ? 0 : index + 1))};
+  end
+  if (is_write) fault_writes_open[id].push_back(burst);
+  else fault_reads_open[id].push_back(burst);
+endfunction
+
+function automatic void fault_take_read_beat(logic [3:0] id, logic [1:0] resp, logic last);
+  int failure;
+  if (fault_reads_open[id].size() == 0) return;
+  failure = fault_reads_open[id][0].failure;
+  if (resp[1] && failure < 0) begin
+    fault_failure_t record;
+    record.value = fault_reads_open[id][0].value & ~32'h000C_0000 | {12'h0, resp, 18'h0};
+    record.resps = 4'b0001 << resp;
+    record.first = s_if.cycle;
+    record.last  = s_if.cycle;
+    record.done  = 1'b0;
+    failure      = fault_failures[0].size();
+    fault_failures[0].push_back(record);
+    fault_reads_open[id][0].failure = failure;
+  end else if (resp[1]) begin
+    fault_failures[0][failure].resps[resp] = 1'b1;
+  end
+  if (last !== 1'b1) return;
+  if (failure >= 0) begin
+    fault_failures[0][failure].last = s_if.cycle;
+    fault_failures[0][failure].done = 1'b1;
+  end
+  void'(fault_reads_open[id].pop_front());
+endfunction
+
+// Every beat of an answered write is marked with its frame, and as failed
+// when the burst failed.
+function automatic void fault_take_response(logic [3:0] id, logic [1:0] resp);
+  fault_burst_t burst;
+  if (fault_writes_open[id].size() == 0) return;
+  burst = fault_writes_open[id].pop_front();
+  if (burst.frame >= 0) begin
+    for (int unsigned i = 0; i <= burst.len; i++) begin
+      longint unsigned beat = (burst.addr >> 5) + i;
+      int unsigned     mark = 2 * burst.frame + resp[1];
+      if (fault_beat_frame.exists(beat) && fault_beat_frame[beat] == 2 * burst.frame + 1) continue;
+      fault_beat_frame[beat] = mark;
+    end
+  end
+  if (resp[1]) begin
+    fault_failure_t record;
+    record.value = burst.value & ~32'h000C_0000 | {12'h0, resp, 18'h0};
+    record.resps = 4'b0001 << resp;
+    record.first = s_if.cycle;
+    record.last  = s_if.cycle;
+    record.done  = 1'b1;
+    fault_failures[1].push_back(record);
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (fault_watch && rst_n === 1'b1) begin
+    if (arvalid === 1'b1 && arready === 1'b1) fault_take_address(1'b0, arid, araddr, arlen);
+    if (awvalid === 1'b1 && awready === 1'b1) fault_take_address(1'b1, awid, awaddr, awlen);
+    if (rvalid === 1'b1 && rready === 1'b1) fault_take_read_beat(rid, rresp, rlast);
+    if (bvalid === 1'b1 && bready === 1'b1) fault_take_response(bid, bresp);
+  end
+end
+
+// ===========================================================================
 // Memory and stream timing
 // ===========================================================================
 
@@ -252,6 +394,18 @@ function automatic void fault_new_epoch();
   fault_read_seen.delete();
   fault_write_seen.delete();
   foreach (fault_cleared[b]) fault_cleared[b] = s_if.cycle;
+  foreach (fault_slot_frame[slot]) fault_slot_frame[slot] = -1;
+  foreach (fault_reads_open[id]) fault_reads_open[id].delete();
+  foreach (fault_writes_open[id]) fault_writes_open[id].delete();
+  foreach (fault_failures[dir]) fault_failures[dir].delete();
+  fault_beat_frame.delete();
+  fault_failed_open.delete();
+endfunction
+
+function automatic void fault_add_frame(vtnr_model_frame frame);
+  if (fault_frames.exists(frame.frame_num)) return;
+  fault_frames[frame.frame_num] = frame;
+  if (frame.write_failed || frame.events[EV_WRITE_ERR]) fault_failed_open.push_back(frame);
 endfunction
 
 // Start of frame, first output pixel and last output pixel of every frame,
@@ -261,24 +415,236 @@ task automatic fault_track_loop();
     @(posedge clk);
     while (fault_sof_count < monitor.frames_begun) begin
       fault_sof[fault_sof_count] = s_if.cycle;
+      fault_slot_frame[fault_sof_count%NUM_SLOTS] = fault_sof_count;
+      fault_slot_reused(fault_sof_count);
       fault_sof_count++;
     end
     while (fault_out_count < sink.frames_started) begin
       fault_out_start[fault_out_count] = s_if.cycle;
       fault_out_count++;
     end
-    foreach (scoreboard.expected[i]) begin
-      vtnr_model_frame frame = scoreboard.expected[i];
-      if (!fault_frames.exists(frame.frame_num)) fault_frames[frame.frame_num] = frame;
-    end
+    foreach (scoreboard.expected[i]) fault_add_frame(scoreboard.expected[i]);
     while (fault_kept_index < scoreboard.kept.size()) begin
       vtnr_model_frame frame = scoreboard.kept[fault_kept_index];
       fault_kept_index++;
-      if (!fault_frames.exists(frame.frame_num)) fault_frames[frame.frame_num] = frame;
+      fault_add_frame(frame);
       fault_done[frame.frame_num] = s_if.cycle;
     end
   end
 endtask
+
+// ===========================================================================
+// Slot content
+// ===========================================================================
+
+// Beats a frame writes in its slot. Lines below the last block row are not
+// written, and the field ends in a half beat when the entry count is odd.
+function automatic void fault_slot_beats(vtnr_model_frame frame, output longint unsigned beats[$]);
+  vtnr_tb_geom     geom = new(frame.cfg.width, frame.cfg.height, frame.cfg.block16);
+  longint unsigned base = frame.cfg.slot_base[frame.slot] >> 5;
+  longint unsigned dec_base = base + longint'(geom.frame_pages) * 128;
+  longint unsigned field_base = dec_base + longint'(geom.dec_pages) * 128;
+
+  beats.delete();
+  for (int unsigned strip = 0; strip < geom.strips; strip++)
+  for (int unsigned y = 0; y < geom.blocks_y * geom.block; y++)
+  beats.push_back(base + longint'(strip) * geom.height_pad + y);
+  for (int unsigned beat = 0; beat < geom.dec_height * geom.dec_stride; beat++)
+  beats.push_back(dec_base + beat);
+  for (int unsigned beat = 0; beat < (geom.blocks_x * geom.blocks_y + 1) / 2; beat++)
+  beats.push_back(field_base + beat);
+endfunction
+
+function automatic bit fault_beat_failed(longint unsigned addr);
+  longint unsigned beat = addr >> 5;
+  return fault_beat_frame.exists(beat) && fault_beat_frame[beat][0];
+endfunction
+
+// Compares the frame, decimated and field regions of a frame's slot with
+// the model, once every beat of them has been answered. The data of a failed
+// write burst is undefined (section 9.2), so its beats are skipped and the
+// rest of the slot is compared. Returns 0 when a beat is still unanswered.
+function automatic bit fault_check_slot(vtnr_model_frame frame, string when);
+  vtnr_model_cfg   set = frame.cfg;
+  vtnr_tb_geom     geom = new(set.width, set.height, set.block16);
+  longint unsigned base = set.slot_base[frame.slot];
+  longint unsigned dec_base = base + longint'(geom.frame_pages) * 4096;
+  longint unsigned field_base = dec_base + longint'(geom.dec_pages) * 4096;
+  longint unsigned beats[$];
+  int unsigned     missing = 0;
+  int unsigned     failed = 0;
+  int unsigned     wrong;
+  string           first;
+  string           where = $sformatf(
+      "%s, config %s, frame %0d, slot %0d at 0x%010h",
+      when,
+      vtnr_tb_cfg::describe_model(
+          set
+      ),
+      frame.frame_num,
+      frame.slot,
+      base
+  );
+
+  fault_slot_beats(frame, beats);
+  foreach (beats[i]) begin
+    if (!fault_beat_frame.exists(beats[i]) || fault_beat_frame[beats[i]] / 2 != frame.frame_num)
+      missing++;
+    else if (fault_beat_frame[beats[i]][0]) failed++;
+  end
+  if (missing > 0) return 1'b0;
+  if ((failed > 0) != frame.write_failed)
+    vtnr_tb_log::error($sformatf(
+                       "%s: %0d beats of the slot answered a failed write, the model has write_failed %0b",
+                       where,
+                       failed,
+                       frame.write_failed
+                       ));
+  fault_beats_skipped += failed;
+
+  // frame region, padded to the last block row
+  wrong = 0;
+  for (int unsigned y = 0; y < geom.blocks_y * geom.block; y++) begin
+    for (int unsigned strip = 0; strip < geom.strips; strip++) begin
+      longint unsigned                  addr = base + (longint'(strip) * geom.height_pad + y) * 32;
+      logic            [AXI_DATA_W-1:0] word = u_mem.read_word(addr);
+      if (fault_beat_failed(addr)) continue;
+      for (int unsigned i = 0; i < 16; i++) begin
+        int unsigned      x = strip * 16 + i;
+        int unsigned      src_x = (x < set.width) ? x : set.width - 1;
+        int unsigned      src_y = (y < set.height) ? y : set.height - 1;
+        shortint unsigned want = frame.stored_pix[src_y*set.width+src_x];
+        if (word[i*16+:16] !== want) begin
+          if (wrong == 0)
+            first = $sformatf(
+                "x=%0d y=%0d at 0x%010h expected 0x%04h got 0x%04h",
+                x,
+                y,
+                addr + i * 2,
+                want,
+                word[i*16+:16]
+            );
+          wrong++;
+        end
+      end
+    end
+  end
+  if (wrong > 0)
+    vtnr_tb_log::error(
+        $sformatf("stored frame region: %s, first wrong pixel %s, %0d wrong", where, first, wrong));
+
+  // decimated region
+  wrong = 0;
+  for (int unsigned yd = 0; yd < geom.dec_height; yd++) begin
+    for (int unsigned xd = 0; xd < geom.dec_stride * 16; xd++) begin
+      longint unsigned  addr = dec_base + (longint'(yd) * geom.dec_stride) * 32 + xd * 2;
+      shortint unsigned want = (xd < geom.dec_width) ? frame.dec[yd*geom.dec_width+xd] : 16'h0;
+      shortint unsigned got = mem_pixel(addr);
+      if (fault_beat_failed(addr)) continue;
+      if (got !== want) begin
+        if (wrong == 0)
+          first = $sformatf(
+              "xd=%0d yd=%0d at 0x%010h expected 0x%04h got 0x%04h", xd, yd, addr, want, got
+          );
+        wrong++;
+      end
+    end
+  end
+  if (wrong > 0)
+    vtnr_tb_log::error(
+        $sformatf("decimated region: %s, first wrong sample %s, %0d wrong", where, first, wrong));
+
+  // field entries, vectors only where their flag is set
+  wrong = 0;
+  for (int unsigned index = 0; index < geom.blocks_x * geom.blocks_y; index++) begin
+    longint unsigned       addr = field_base + longint'(index) * 16;
+    logic            [7:0] want                                     [16];
+    bit              [3:0] defined = frame.vectors_to_compare(index);
+    if (fault_beat_failed(addr)) continue;
+    foreach (want[b]) want[b] = 8'h0;
+    for (int k = 0; k < 4; k++) begin
+      want[2*k]   = frame.field_vx[index][k];
+      want[2*k+1] = frame.field_vy[index][k];
+    end
+    want[8] = {4'h0, frame.field_valid[index]};
+    for (int b = 0; b < 16; b++) begin
+      logic [7:0] got = mem_byte(addr + b);
+      if (b < 8 && !defined[b/2]) continue;
+      if (got !== want[b]) begin
+        if (wrong == 0)
+          first = $sformatf(
+              "block bx=%0d by=%0d byte %0d at 0x%010h expected 0x%02h got 0x%02h",
+              index % geom.blocks_x,
+              index / geom.blocks_x,
+              b,
+              addr + b,
+              want[b],
+              got
+          );
+        wrong++;
+      end
+    end
+  end
+  if (wrong > 0)
+    vtnr_tb_log::error(
+        $sformatf("field region: %s, first wrong entry %s, %0d bytes wrong", where, first, wrong));
+  vtnr_tb_log::debug($sformatf("%s: slot compared, %0d failed beats skipped", where, failed));
+  return 1'b1;
+endfunction
+
+// A frame with a failed write is left out of the common slot check, so it
+// is compared here when its slot is given to frame `number`.
+function automatic void fault_slot_reused(int unsigned number);
+  for (int i = fault_failed_open.size() - 1; i >= 0; i--) begin
+    vtnr_model_frame frame = fault_failed_open[i];
+    if (frame.slot != number % NUM_SLOTS || frame.frame_num >= number) continue;
+    if (fault_check_slot(frame, $sformatf("slot given to frame %0d", number)))
+      fault_failed_slots++;
+    else
+      vtnr_tb_log::error($sformatf(
+                         "frame %0d began with writes of frame %0d to slot %0d unanswered",
+                         number,
+                         frame.frame_num,
+                         frame.slot
+                         ));
+    fault_failed_open.delete(i);
+  end
+endfunction
+
+function automatic void fault_check_failed_left(string when);
+  foreach (fault_failed_open[i]) begin
+    if (fault_check_slot(fault_failed_open[i], when)) fault_failed_slots++;
+    else
+      vtnr_tb_log::error($sformatf(
+                         "%s: writes of frame %0d to slot %0d unanswered with the block quiet",
+                         when,
+                         fault_failed_open[i].frame_num,
+                         fault_failed_open[i].slot
+                         ));
+  end
+  fault_failed_open.delete();
+endfunction
+
+// Every frame closed by the model whose slot was not given to a later frame
+// and whose writes were all answered before the reset. The block holds its
+// ports idle after the reset until a commit, so the slots are read then.
+function automatic void fault_check_reset(vtnr_model_frame pending[$]);
+  foreach (pending[i]) begin
+    vtnr_model_frame frame = pending[i];
+    if (frame.frame_num + NUM_SLOTS < fault_sof_count) continue;
+    if (fault_check_slot(frame, "at a reset")) begin
+      fault_reset_slots++;
+      if (frame.write_failed) fault_failed_slots++;
+    end else begin
+      fault_reset_open++;
+      vtnr_tb_log::info($sformatf(
+                        "slot %0d of frame %0d not compared, its writes were in flight at the reset",
+                        frame.slot,
+                        frame.frame_num
+                        ));
+    end
+  end
+endfunction
 
 // ===========================================================================
 // STATUS and interrupt
@@ -316,6 +682,7 @@ endfunction
 function automatic void fault_status_rules(logic [31:0] status, longint unsigned at, string when);
   bit [6:0] required = fault_required(at);
   fault_status_reads++;
+  fault_status_sticky(status, at, when);
   if (status[31:7] != 0)
     vtnr_tb_log::error($sformatf("%s: STATUS 0x%08h has bits above 6 set", when, status));
   if ((status[6:0] & required) != required)
@@ -519,17 +886,129 @@ function automatic void fault_record_rules(bit is_write, fault_record_t record, 
                        ));
 endfunction
 
+// READ_ERR and WRITE_ERR hold the last failed burst (sections 4.1 and 9.2).
+// A burst may reach the register from its first failing beat up to the slack
+// after its last beat, so the record may name any burst that no later burst
+// surely overtook. A burst overtakes another when its first failing beat
+// comes after the other's last beat plus the slack and its own last beat
+// plus the slack has passed. Between the failing responses of one read burst
+// the specification does not choose, so either may stand in RESP.
+function automatic void fault_record_exact(bit is_write, fault_record_t record, string when);
+  string           name = is_write ? "WRITE_ERR" : "READ_ERR";
+  longint unsigned at = record.cycle;
+  longint unsigned newest = 0;
+  bit              sure = 1'b0;
+  int unsigned     allowed = 0;
+  bit              match = 1'b0;
+  string           options = "";
+
+  foreach (fault_failures[is_write][i]) begin
+    fault_failure_t failure = fault_failures[is_write][i];
+    if (failure.done && failure.last + fault_record_slack < at) begin
+      sure = 1'b1;
+      if (failure.first > newest) newest = failure.first;
+    end
+  end
+
+  if (record.value == 32'h0) begin
+    if (sure)
+      vtnr_tb_log::error($sformatf(
+                         "%s: %s reads zero at cycle %0d, a %s burst failed at cycle %0d",
+                         when,
+                         name,
+                         at,
+                         is_write ? "write" : "read",
+                         newest
+                         ));
+    return;
+  end
+
+  foreach (fault_failures[is_write][i]) begin
+    fault_failure_t failure = fault_failures[is_write][i];
+    if (failure.first >= at) continue;
+    if (sure && failure.done && failure.last + fault_record_slack < newest) continue;
+    allowed++;
+    if (allowed <= 4)
+      options = {options, $sformatf(" 0x%08h (cycle %0d)", failure.value, failure.first)};
+    if (record.value[31:20] == failure.value[31:20] && record.value[17:0] == failure.value[17:0] &&
+          failure.resps[record.value[19:18]])
+      match = 1'b1;
+  end
+
+  fault_exact_records++;
+  if (fault_failures[is_write].size() > 1) fault_exact_several++;
+  if (allowed > 1) fault_exact_open++;
+  if (!match)
+    vtnr_tb_log::error($sformatf(
+                       "%s: %s 0x%08h at cycle %0d is not the last failed burst, %0d failed in this reset epoch, %0d may stand:%s",
+                       when,
+                       name,
+                       record.value,
+                       at,
+                       fault_failures[is_write].size(),
+                       allowed,
+                       options
+                       ));
+endfunction
+
+// STATUS READ_ERR and WRITE_ERR against the failed bursts at the port. A
+// burst after the last clear must have set its bit, and a bit set needs a
+// burst that may have reached it after that clear. The clear is taken a few
+// cycles wide, because its cycle is noted after the APB write.
+function automatic void fault_status_sticky(logic [31:0] status, longint unsigned at, string when);
+  for (int is_write = 0; is_write < 2; is_write++) begin
+    int      bit_index = is_write ? EV_WRITE_ERR : EV_READ_ERR;
+    bit      must = 1'b0;
+    bit      may = 1'b0;
+    longint  cleared = longint'(fault_cleared[bit_index]);
+    longint unsigned due = 0;
+    foreach (fault_failures[is_write][i]) begin
+      fault_failure_t failure = fault_failures[is_write][i];
+      if (failure.first > cleared && failure.done && failure.last + fault_record_slack < at) begin
+        must = 1'b1;
+        due  = failure.first;
+      end
+      if (failure.first < at &&
+            (!failure.done || longint'(failure.last + fault_record_slack) + 4 >= cleared))
+        may = 1'b1;
+    end
+    fault_sticky_checks++;
+    if (must && !status[bit_index])
+      vtnr_tb_log::error($sformatf(
+                         "%s: STATUS 0x%02h at cycle %0d lacks %s, a burst failed at cycle %0d after its clear at %0d",
+                         when,
+                         status[6:0],
+                         at,
+                         is_write ? "WRITE_ERR" : "READ_ERR",
+                         due,
+                         cleared
+                         ));
+    if (!may && status[bit_index])
+      vtnr_tb_log::error($sformatf(
+                         "%s: STATUS 0x%02h at cycle %0d sets %s, no %s burst failed at the port since its clear at %0d",
+                         when,
+                         status[6:0],
+                         at,
+                         is_write ? "WRITE_ERR" : "READ_ERR",
+                         is_write ? "write" : "read",
+                         cleared
+                         ));
+  end
+endfunction
+
 task automatic fault_read_records();
   fault_record_t record;
   apb.read(REG_READ_ERR, record.value);
   record.cycle = s_if.cycle;
   fault_record_rules(1'b0, record, 0, "in traffic");
+  fault_record_exact(1'b0, record, "in traffic");
   if (record.value != 0 &&
         (fault_read_seen.size() == 0 || fault_read_seen[$].value != record.value))
     fault_read_seen.push_back(record);
   apb.read(REG_WRITE_ERR, record.value);
   record.cycle = s_if.cycle;
   fault_record_rules(1'b1, record, 0, "in traffic");
+  fault_record_exact(1'b1, record, "in traffic");
   if (record.value != 0 &&
         (fault_write_seen.size() == 0 || fault_write_seen[$].value != record.value))
     fault_write_seen.push_back(record);
@@ -710,6 +1189,7 @@ task automatic test_fault_random();
   void'($value$plusargs("poke_gap=%d", fault_poke_gap));
   void'($value$plusargs("gap_every=%d", fault_gap_every));
   void'($value$plusargs("gap_max=%d", fault_gap_max));
+  void'($value$plusargs("record_slack=%d", fault_record_slack));
   frames = frames_override != 0 ? frames_override : 12;
   for (int unsigned i = 0; i < resets; i++) reset_at.push_back($urandom_range(1, frames - 2));
 
@@ -718,6 +1198,8 @@ task automatic test_fault_random();
   scoreboard.keep = 1'b1;
   cfg = motion_random_set(0, block16, 0, history, 0, 0, 1);
   if (history == 0) cfg.hist_depth = $urandom_range(2, 5);
+  fault_map_slots(cfg);
+  fault_watch = 1'b1;
   moving = motion_random_scene(cfg);
   fault_memory();
   source.gap_percent = $urandom_range(0, 2) == 0 ? $urandom_range(0, 50) : 0;
@@ -754,6 +1236,8 @@ task automatic test_fault_random();
     reset_now = 1'b0;
     foreach (reset_at[i]) if (reset_at[i] == f + 1 && f + 1 < frames) reset_now = 1'b1;
     if (reset_now) begin
+      vtnr_model_frame pending[$];
+
       // The next frame is queued too, so that the reset meets traffic.
       void'(send_frame(moving));
       repeat ($urandom_range(0, beats + beats / 2)) @(posedge clk);
@@ -768,7 +1252,10 @@ task automatic test_fault_random();
                         u_mem.reads_outstanding(),
                         u_mem.writes_outstanding()
                         ));
+      if (u_mem.writes_outstanding() > 0) fault_reset_busy++;
+      pending = scoreboard.dram_pending;
       reset_block($urandom_range(1, 20));
+      fault_check_reset(pending);
       fault_new_epoch();
       fault_resets++;
       if ($urandom_range(0, 1)) fault_memory();
@@ -807,6 +1294,7 @@ task automatic test_fault_random();
   fault_stop = 1'b1;
   fault_pause();
   drain_pass();
+  fault_check_failed_left("end of run");
   u_mem.set_ready_percent(fault_ar_percent, fault_aw_percent, fault_w_percent);
   u_mem.set_resp_gap_percent(fault_r_gap, fault_b_gap);
   sink.hold     = 1'b0;
@@ -815,6 +1303,21 @@ task automatic test_fault_random();
   fault_resolve_stats(1'b1);
   apb.write(REG_STATUS, 32'h7F);
   scoreboard.clear_events();
+  vtnr_tb_log::info($sformatf(
+                    "fault records: %0d compared with the port, %0d with several failed bursts before them, %0d with more than one that may stand, %0d STATUS error-bit checks",
+                    fault_exact_records,
+                    fault_exact_several,
+                    fault_exact_open,
+                    fault_sticky_checks
+                    ));
+  vtnr_tb_log::info($sformatf(
+                    "fault slots: %0d compared at a reset, %0d in flight at a reset, %0d resets with writes outstanding, %0d frames with a failed write compared, %0d failed beats skipped",
+                    fault_reset_slots,
+                    fault_reset_open,
+                    fault_reset_busy,
+                    fault_failed_slots,
+                    fault_beats_skipped
+                    ));
   vtnr_tb_log::info($sformatf(
                     "fault run: %0d resets, %0d long gaps, %0d STATUS reads, %0d interrupt checks, %0d clears, %0d record reads, %0d STATS words of %0d frames compared in traffic, %0d samples split by a swap, %0d lost to a reset, %0d quiet checks",
                     fault_resets,
