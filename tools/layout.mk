@@ -21,7 +21,8 @@ PNR_KEEP_NETLIST = $(if $(filter 1,$(PNR_RESUME)),-o $(PNR_RESULTS)/1_2_yosys.v 
 PNR_UNITS ?= 0
 ifeq ($(PNR_UNITS),1)
 PNR_NETLIST     = $(SYN_DIR)/reduced_units/vtnr_top.v
-PNR_UNITS_VARS  = OPENROAD_HIERARCHICAL=1 PRE_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_units.tcl
+PNR_UNITS_VARS  = OPENROAD_HIERARCHICAL=1 PRE_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_units.tcl \
+                  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_release_units.tcl
 endif
 
 PNR_FLOW_VARS = $(PNR_UNITS_VARS) \
