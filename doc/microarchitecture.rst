@@ -269,8 +269,8 @@ clamps x and y into the frame, finds the strips of pixels x to x + 16 and the
 tile row of y, takes their slots from the entry, and reads the banks. Tags are
 not compared on a read. A read waits while its entry is still being walked or
 one of its slots is pending, which stalls that port alone. Responses of one
-port return in request order, four cycles after the request when the tiles
-are valid. The response gives 17 pixels, an ``outside``
+port return in request order, five cycles after the request when the tiles
+are valid and no other port holds the bank. The response gives 17 pixels, an ``outside``
 flag per pixel and ``line_outside`` for the unclamped position, and a
 ``poison`` flag per pixel. Pixels that lie in a strip past the last strip of
 the entry are undefined and never poisoned. A read whose line lies outside the

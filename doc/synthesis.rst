@@ -52,10 +52,11 @@ There are no false paths, multicycle paths or clock groups.
 
 ``i_rst_n`` is synchronous and reaches only data pins, so it is timed as an
 ordinary input and has no recovery or removal check. Its net is unbuffered
-before placement, where its tree is built. The interface requires every valid
-and ready output and ``o_irq`` to be low in the cycle in which the reset is
-sampled low, so the reset also has paths straight to output ports, which fall
-under the 20% feed-through budget.
+before placement, where its tree is built. The interface requires
+``o_s_axis_tready`` and every valid output to be low in the cycle in which
+the reset is sampled low, so the reset also has paths straight to those
+output ports, which fall under the 20% feed-through budget. The AXI4 ready
+outputs and ``o_irq`` come from flip-flops and have no such path.
 
 3 RAM Mapping
 =============
@@ -130,42 +131,42 @@ tree and port buffers that layout will add. The unbuffered slack is a timing
 of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many loads has no buffer tree and is sized for
 one load. Hold is not timed at this step. The table below gives the figures
-of the full and the reduced build of this RTL, read from
-``timing_summary.txt``. The reduced netlist is the one that passed layout
-(``doc/layout.rst``), written from a copy of this RTL without its newest
-assertions, which synthesis leaves out.
+of the full build of this RTL and of the reduced build of the RTL before its
+last changes, read from ``timing_summary.txt``. The layout and the
+equivalence check take the reduced netlist of ``make equiv``
+(``doc/layout.rst``), which keeps the units and has no summary of this kind.
 
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
 ================================== ================== ======================
-Cells                              809,890            795,185
-Flip-flops                         172,740            174,395
+Cells                              810,105            795,185
+Flip-flops                         172,804            174,395
 Macros                             414                120
-Total area                         350,605 um2        186,997 um2
+Total area                         350,561 um2        186,997 um2
 Macro area                         233,760 um2        72,144 um2
-Flip-flop area                     50,373 um2         50,856 um2
-Other logic area                   66,472 um2         63,998 um2
-Estimated worst slack              +18 ps             +62 ps
-Unbuffered worst slack             -34.1 ps           +139.8 ps
-Unbuffered total negative slack    -34.1 ps           0 ps
-Unbuffered failing endpoints       1                  0
+Flip-flop area                     50,392 um2         50,856 um2
+Other logic area                   66,410 um2         63,998 um2
+Estimated worst slack              +31 ps             +62 ps
+Unbuffered worst slack             +71.1 ps           +139.8 ps
+Unbuffered total negative slack    0 ps               0 ps
+Unbuffered failing endpoints       0                  0
 Unbuffered failures at macro pins  0                  0
 Threads                            2                  4
-Wall time                          282 s              631 s
+Wall time                          380 s              631 s
 ================================== ================== ======================
 
-The estimate of the full build names the path from ``i_rst_n`` through its
-output gate to ``o_m_axi_wvalid`` as its latest, and that of the reduced
-build the composer refinement's current-block select
-(``u_composer.u_refine.slot_r`` to ``p1_cur_r``). The one unbuffered failure
-of the full build runs from the decimator's column register
-(``u_input.u_dec.s4_column_r``) to the count of its data FIFO. Its first net
-drives 61 loads from a single inverter, which the unbuffered timing leaves
-unbuffered (1,315 ps on that net alone), and the estimate with buffers meets
-the clock on it. The run before the ready flip-flops, on RTL that differs
-only in those, failed instead at 12 endpoints of the read pool's shared
-count (-180.6 ps, on nets of the read arbiter with 35 to 37 loads), and the
-run before that met the clock unbuffered (+161.2 ps).
+The estimate of the full build names the fine search's array input
+(``u_fine.u_search.arr_fx_r`` to ``u_array.pair_s1_r``) as its latest path,
+and that of the reduced build the composer refinement's current-block select
+(``u_composer.u_refine.slot_r`` to ``p1_cur_r``). The worst unbuffered path
+of the full build ends at a write address of the field band's RAM
+(``u_composer.u_band.fill_beat_r`` to the macro's ``waddr_in``, +71.1 ps) and
+crosses two nets of 32 and 35 loads. Unbuffered results vary from run to run
+on high-fanout nets. The four runs before this RTL gave +161.2 ps, -180.6 ps
+and -34.1 ps on nearly the same RTL, and -142.4 ps on the read pool with the
+decimator change alone. The decimator's lane selects are now decoded a stage
+early, and each lane has its own write and push enable, which removed the
+61-load inverter behind the -34.1 ps failure.
 
 The table below gives the worst unbuffered path of each unit that failed in
 the earlier runs of ``make synth`` that led to this RTL, with the change that
@@ -175,6 +176,8 @@ removed it.
 Start point                      End point                          Endpoints Worst      Removed by
 ================================ ================================== ========= ========== =========================================
 ``u_input.y_r``                  ``u_input.dec_addr_r``             7         -211.0 ps  next decimated address formed a line ahead
+``u_input.u_dec.s4_column_r[3]`` ``u_data_fifo.ram_count_r[6]``     1         -34.1 ps   lane selects decoded a stage early, enables
+                                                                                           copied per lane
 ``u_dma.u_rd.take_r[4]``         ``g_track[4].u_track`` write       333       -246.6 ps  tracker written from a register
 ``u_dma.u_rd.take_r[5]``         ``u_dma.u_rd.u_pool.shared_r``     3         -182.1 ps  pool moves precomputed, allow registered
 ``u_dma.u_wr.g_split[1]``        ``u_dma.u_wr.g_split[1]``          5         -219.1 ps  write split steps a cycle after its grant
@@ -195,14 +198,14 @@ unbuffered results of one run do not bound those of another.
 
 * The unbuffered results differ between runs of nearly the same RTL, as
   section 4.1 shows, so a single run does not bound the worst path. The
-  last three full runs gave +161.2 ps, -180.6 ps (read pool) and -34.1 ps
-  (decimator FIFO count), each failure on high-fanout nets that the
-  estimate buffers.
+  last five full runs gave +161.2 ps, -180.6 ps (read pool), -34.1 ps
+  (decimator FIFO count), -142.4 ps (read pool) and +71.1 ps, each failure
+  on high-fanout nets that the estimate buffers.
 * The reset reaches the valid outputs and ``o_s_axis_tready`` through
   output gates, as the specification requires them low in the cycle in
-  which the reset is sampled. The estimate of the full build names the path
-  from ``i_rst_n`` to ``o_m_axi_wvalid`` as its latest (+18 ps), and layout
-  met these paths in the fourth run of ``doc/layout.rst``.
+  which the reset is sampled. An earlier estimate of the full build named
+  the path from ``i_rst_n`` to ``o_m_axi_wvalid`` as its latest (+18 ps).
+  Layout meets these paths (``doc/layout.rst``).
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.
