@@ -2,15 +2,16 @@
 # gate.mk : gate-level tests by poppy, included by the Makefile
 # =============================================================================
 
-# The netlist of synth-reduced runs in the top-level testbench in four states,
-# from unknown register and RAM contents. The file list is dv/tb/tb.f with
-# rtl/vtnr.f swapped for the packages, the RAM models, the macro views on
-# them, the netlist and the ASAP7 cell models. The testbench and the RTL
-# packages and models are read from SOURCE_ROOT, where the runs start.
-# VTNR_GATE_LEVEL is defined so that the testbench can leave out monitors that
-# read nets inside the RTL units, which the flat netlist does not have.
+# The netlist of make equiv, the one laid out, runs in the top-level
+# testbench in four states, from unknown register and RAM contents. The file
+# list is dv/tb/tb.f with rtl/vtnr.f swapped for the packages, the RAM
+# models, the macro views on them, the netlist and the ASAP7 cell models. The
+# testbench and the RTL packages and models are read from SOURCE_ROOT, where
+# the runs start. VTNR_GATE_LEVEL is defined so that the testbench can leave
+# out monitors that read nets inside the RTL units, which the netlist does not
+# have.
 GATE_DIR     = $(BUILD)/gate
-GATE_NETLIST ?= $(SYN_DIR)/reduced/vtnr_top.v
+GATE_NETLIST ?= $(SYN_DIR)/reduced_units/vtnr_top.v
 GATE_TESTS   ?= top_motion_accuracy_b16 top_random_s11 top_motion_read_error_b16
 GATE_LIST    = $(abspath $(GATE_DIR))/gate.f
 GATE_ROOT    = $(abspath $(SOURCE_ROOT))
@@ -21,7 +22,7 @@ GATE_TIMEOUT ?= 7200
 define GATE_CMD
 	@test -n "$$FLOW_HOME" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@command -v poppy > /dev/null || { echo "gate: poppy is not on PATH"; exit 1; }
-	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make synth-reduced"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make equiv"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@grep -q '^-f rtl/vtnr.f$$' $(GATE_ROOT)/dv/tb/tb.f || { echo "gate: dv/tb/tb.f no longer reads rtl/vtnr.f"; exit 1; }
 	@{ printf '+define+%s\n' $(DEFINES_reduced) VTNR_GATE_LEVEL; \

@@ -3,9 +3,12 @@
 # =============================================================================
 
 # The stock OpenROAD flow scripts run with laypnr in place of openroad, from
-# layout/config.mk and layout/vtnr.sdc, on the netlist of synth-reduced.
+# layout/config.mk and layout/vtnr.sdc, on the netlist of make equiv, whose
+# units are kept as modules with their ports unchanged, so that the routed
+# netlist can be proved unit by unit. PNR_UNITS=0 lays out the flat netlist
+# of synth-reduced instead, which no proof covers.
+PNR_UNITS   ?= 1
 PNR_DIR     = $(BUILD)/pnr
-PNR_NETLIST ?= $(SYN_DIR)/reduced/vtnr_top.v
 PNR_CORES   ?= 4
 PNR_LOG     = $(PNR_DIR)/flow.log
 
@@ -15,14 +18,14 @@ PNR_RESUME       ?= 0
 PNR_RESULTS      = $(abspath $(PNR_DIR))/results/asap7/vtnr_top/base
 PNR_KEEP_NETLIST = $(if $(filter 1,$(PNR_RESUME)),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
-# PNR_UNITS=1 lays out the netlist of make equiv with its units kept as
-# modules and their ports unchanged, so that the routed netlist can be proved
-# unit by unit.
-PNR_UNITS ?= 0
 ifeq ($(PNR_UNITS),1)
-PNR_NETLIST     = $(SYN_DIR)/reduced_units/vtnr_top.v
+PNR_NETLIST    ?= $(SYN_DIR)/reduced_units/vtnr_top.v
+PNR_SOURCE      = make equiv
 PNR_UNITS_VARS  = OPENROAD_HIERARCHICAL=1 PRE_SYNTH_TCL=$(CURDIR)/tools/pnr_keep_units.tcl \
                   POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_release_units.tcl
+else
+PNR_NETLIST    ?= $(SYN_DIR)/reduced/vtnr_top.v
+PNR_SOURCE      = make synth-reduced
 endif
 
 PNR_FLOW_VARS = $(PNR_UNITS_VARS) \
@@ -36,7 +39,7 @@ PNR_FLOW_VARS = $(PNR_UNITS_VARS) \
 define PNR_CMD
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@command -v laypnr > /dev/null || { echo "pnr: laypnr is not on PATH"; exit 1; }
-	@test -s $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run make synth-reduced"; exit 1; }
+	@test -s $(PNR_NETLIST) || { echo "pnr: $(PNR_NETLIST) is missing, run $(PNR_SOURCE)"; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	@if [ "$(PNR_RESUME)" != 1 ]; then rm -f $(PNR_LOG); fi
 	@echo "pnr: laypnr on $(PNR_CORES) cores, netlist $(PNR_NETLIST), log in $(PNR_LOG)"

@@ -2,16 +2,47 @@
 # pnr_unit_ports.tcl : mark or release the drivers of unit ports
 # =============================================================================
 
+proc is_tie_cell {inst} {
+  return [string match "TIE*" [[$inst getMaster] getName]]
+}
+
+# A driver that is a tie, or a buffer fed by one, gives a constant
+proc drives_constant {inst} {
+  if {[is_tie_cell $inst]} {
+    return 1
+  }
+  foreach iterm [$inst getITerms] {
+    if {[$iterm getSigType] ne "SIGNAL" || [$iterm getIoType] ne "INPUT"} {
+      continue
+    }
+    set net [$iterm getNet]
+    if {$net eq "NULL"} {
+      return 0
+    }
+    foreach source [$net getITerms] {
+      if {[$source getIoType] eq "OUTPUT" && ![is_tie_cell [$source getInst]]} {
+        return 0
+      }
+    }
+  }
+  return 1
+}
+
 proc set_port_driver_touch {mod_net value} {
   set drivers 0
   if {$mod_net eq "NULL" || $mod_net eq ""} {
     return 0
   }
   foreach iterm [$mod_net getITerms] {
-    if {[$iterm getIoType] eq "OUTPUT"} {
-      [$iterm getInst] setDoNotTouch $value
-      incr drivers
+    if {[$iterm getIoType] ne "OUTPUT"} {
+      continue
     }
+    set inst [$iterm getInst]
+    if {!$value && [drives_constant $inst]} {
+      continue
+    }
+    $inst setDoNotTouch $value
+    incr drivers
   }
   return $drivers
 }
