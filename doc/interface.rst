@@ -230,6 +230,8 @@ The table below gives every field, its reset value and its access.
 ============ ======= ============== ===== ====== ================================
 Register     Bits    Field          Reset Access Meaning
 ============ ======= ============== ===== ====== ================================
+VERSION      15:0    MINOR          0     RO     Minor release, 0 for 1.0
+VERSION      31:16   MAJOR          1     RO     Major release, 1 for 1.0
 CTRL         0       ENABLE         0     RW     Block may start frames
 CTRL         1       COMMIT         0     W1S    Commit request, cleared when taken
 CTRL         2       FLUSH          0     W1S    Flush request, cleared when taken
