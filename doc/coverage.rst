@@ -189,14 +189,16 @@ Design unit                     Figure Points hit  Percent
 The bins include the covergroups of the cache testbench (``cg_post``,
 ``cg_read`` and ``cg_refill``), and every one of them was hit. The missed
 points of the units above were not examined. The one bin that no test hit
-is listed in ``dv/coverage/unhit_bins.txt`` with its reason: a start of frame
-with ENABLE set before the first commit.
+was a start of frame with ENABLE set before the first commit. The
+``top_sof_*`` tests added since reach it, as a coverage run of those tests
+alone showed, so ``dv/coverage/unhit_bins.txt`` lists no bin. The figures
+above have not been measured again with them.
 
 6 Known Issues
 ==============
 
-* The bin listed in ``dv/coverage/unhit_bins.txt`` is reached by no test: a
-  start of frame with ENABLE set before the first commit.
+* The figures of section 5 predate the ``top_sof_*`` tests and the RTL
+  changes of this build.
 * The slot bin of ``cg_hold`` counts every start of frame held with ENABLE
   high and a committed set once six frames have begun, so a hold for another
   reason in that state is counted as a busy slot.

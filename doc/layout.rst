@@ -5,39 +5,35 @@ Villach-TNR Layout, Equivalence and Gate-Level Runs
 1 Design
 ========
 
-The netlist of ``make synth-reduced`` (``VTNR_MAX_WIDTH`` and
-``VTNR_MAX_HEIGHT`` of 512) is placed and routed on ASAP7 by ``make pnr`` and
-run in the top-level testbench by ``make gate``. ``make equiv`` proves a
-netlist of the same RTL and settings, synthesized with the units of
-``vtnr_top`` kept, equal to the RTL unit by unit (section 3). The three targets are outside CI. Each fails when
-a tool fails, when a report or log is missing, or when a line that it reads
-cannot be parsed. The tools that run each step are named in
-``tools/README.rst``.
+``make equiv`` synthesizes the reduced build (``VTNR_MAX_WIDTH`` and
+``VTNR_MAX_HEIGHT`` of 512) with every unit of ``vtnr_top`` kept as a module
+and proves that netlist equal to the RTL unit by unit (section 3). ``make
+pnr`` places and routes the same netlist on ASAP7 with the units still kept
+(section 2), ``make equiv EQ_NETLIST=...`` proves the routed netlist in the
+same way, and ``make gate`` runs top-level tests on the synthesized netlist
+(section 4). The targets are outside CI. Each fails when a tool fails, when a
+report or log is missing, or when a line that it reads cannot be parsed. The
+tools that run each step are named in ``tools/README.rst``.
 
 The reduced build limits the frame size, which shrinks only the line buffer
 and the decimator arrays. The estimators, the composer and the caches do not
 scale with the frame, so the reduced netlist is almost as large as the full
-one and is laid out whole. The table below gives the reduced netlist of the
-layout run of section 2.2 that passed, written by ``make synth-reduced`` on 4
-threads from a copy of the RTL (``SOURCE_ROOT``) that differs from this
-build's only in assertions, which synthesis leaves out.
+one and is laid out whole. The table below gives the netlist of this RTL
+written by ``make equiv`` on 4 threads.
 
 =================================== ==============
 Figure                              Value
 =================================== ==============
-Cells                               795,185
-Flip-flops                          174,395
-Macros                              120
-Total area                          186,997 um2
-Macro area                          72,144 um2
-Unbuffered worst slack              +139.8 ps
-Unbuffered failing endpoints        0
-Estimated worst slack               +62 ps
-Wall time                           631 s
+Cells                               850,502
+Registers                           185,184
+Area                                194,438.8 um2
+Estimated worst slack               +297 ps
+Wall time                           233 s
+Measured by                         ``make equiv``
 =================================== ==============
 
 The targets read the RTL in ``rtl/`` of the work tree. ``SOURCE_ROOT=DIR``
-makes ``make synth-reduced``, ``make equiv`` and ``make gate`` read
+makes ``make equiv``, ``make synth-reduced`` and ``make gate`` read
 ``DIR/rtl`` and ``DIR/dv`` instead, so that a copy of a revision can be
 checked while the work tree changes.
 
@@ -49,7 +45,14 @@ checked while the work tree changes.
 
 The stock OpenROAD flow scripts take the netlist as it is and run floorplan,
 macro placement, placement, clock tree, timing repair, global and detailed
-routing, fill and the final report, then merge the GDS. The files of the
+routing, fill and the final report, then merge the GDS. The units stay
+modules (``OPENROAD_HIERARCHICAL``), and repair may add no port to a module
+and remove none. Every port of a unit keeps a buffer or tie of its own. The
+floorplan removes logic whose outputs nobody reads, which across a unit
+border would take the driver of an output bit that the next unit ignores, so
+the driver of every unit port bit is held until the floorplan ends. Drivers
+of constant bits stay held to the end, because repair otherwise removes a
+tie and its buffer when no unit reads the bit. The files of the
 layout are listed in the table below.
 
 ========================= ===================================================
@@ -85,7 +88,9 @@ Placement density                0.55
 Macro halo                       10 um by 10 um
 Pin spacing                      1 um or more, M4 and M5
 Pin exclusion                    edge segments facing a macro closer than
-                                 25 um to the die edge, widened by 5 um
+                                 10 um (the core margin) to the die edge,
+                                 widened by 5 um, and 25 um in the flat
+                                 layout
 Repair margins                   20 ps setup, 5 ps hold
 Macros                           the macros of ``doc/synthesis.rst`` 3.1,
                                  from the platform's LEF and Liberty, without
@@ -115,104 +120,82 @@ stopped can be continued from its last finished stage with
 2.2 Results
 -----------
 
-Four runs of ``make pnr`` were made on the reduced netlist, each on 4 cores.
-The first two used netlists whose one-read one-write arrays were tiled from
-``fakeregfile_128x64`` macros. In both the router gave up after five rounds
-with 886 and 1,545 violations left, almost all on M4 within 1.5 um of the
-pin edge of such a macro, between its own pins and its own supply wires.
-That macro's M4 supply wires end 0.024 um from its pins, where those of
-``fakeregfile_64x64`` and ``fakeregfile_32x46`` end 0.072 um from theirs, and
-the macros of those two kinds routed clean. The RAM wrapper therefore no
-longer uses it (``doc/synthesis.rst`` section 3.1). The third run, with the
-64x64 macros, was stopped after the clock tree, because the clock tree stage
-left 134.7 ps of negative slack on the path from ``i_rst_n`` straight to
-``o_m_axi_rready``, a port-to-port path with 20% of the period. The ready
-outputs and the interrupt now come from flip-flops (``doc/interface.rst``
-section 3), and the fourth run, on that RTL, passed.
-
-The table below gives the figures of the fourth run, read by
+Two runs of ``make pnr`` were made on the netlist of section 1, each on 4
+cores. In the first, the drivers of constant port bits were released after
+the floorplan like the others, and repair removed one of them (bit 260 of
+the decimator's current-line output, which no unit reads), so three modules
+of its routed netlist could not be proved (section 3.3). The second run keeps
+those drivers. The table below gives the figures of both, read by
 ``layout/pnr_summary.py`` from the flow's final metrics and reports, with the
 timing taken from extracted parasitics. The target of every slack is 0 ps or
 more and the target of the router violations is 0.
 
-======================================== ================
-Figure                                   Fourth run
-======================================== ================
-Die area                                 501,561 um2
-Core area                                473,215 um2
-Cell area                                198,470 um2
-Standard-cell area                       123,848 um2
-Macro area                               74,623 um2
-Utilisation of the core                  41.9%
-Macros                                   120
-Hold buffers, clock tree stage           151
-Hold buffers, global route stage         1,014
-Setup worst slack, WC                    +95.4 ps
-Setup worst slack, BC                    +319.3 ps
-Hold worst slack, WC                     +25.1 ps
-Hold worst slack, BC                     +4.0 ps
-Setup and hold violations                0
-Router violations                        0
-Antenna violations                       0
-Clock skew, setup and hold               67.9 ps, 70.0 ps
-Wall time                                2,982 s
-Measured by                              ``make pnr``
-======================================== ================
+======================================== ================ ================
+Figure                                   Second run       First run
+======================================== ================ ================
+Die area                                 518,854 um2      518,854 um2
+Core area                                490,041 um2      490,041 um2
+Cell area                                206,319 um2      206,223 um2
+Macro area                               74,623 um2       74,623 um2
+Utilisation of the core                  42.1%            42.1%
+Macros                                   120              120
+Hold buffers, clock tree stage           2,326            877
+Hold buffers, global route stage         6,225            5,036
+Setup worst slack, WC                    +175.8 ps        +81.1 ps
+Setup worst slack, BC                    +364.6 ps        +307.3 ps
+Hold worst slack, WC                     +35.4 ps         +37.7 ps
+Hold worst slack, BC                     +9.8 ps          +12.5 ps
+Setup and hold violations                0                0
+Router violations                        0                0
+Antenna violations                       0                0
+Wall time                                2,708 s          2,730 s
+Measured by                              ``make pnr``     ``make pnr``
+======================================== ================ ================
 
-The router reached zero violations in its sixth round and took 4 minutes and
-10.9 GB of memory. After the clock tree the setup slack was -84.9 ps, on the
-paths from ``i_rst_n`` through the output gates to the AXI4 valid outputs,
-and timing repair at global route brought it to +79.6 ps.
+After the clock tree the setup slack was -141.7 ps in the first run and
+-3.9 ps in the second, on the APB read path from ``i_apb_psel`` to
+``o_apb_prdata``, and timing repair at global route brought it to +81.1 ps
+and +175.8 ps.
 
 2.3 Worst Paths
 ---------------
 
 The table below gives the worst path of each check and corner, from the
-final reports (``6_setup_WC.rpt`` and the three others) of the fourth run.
+final reports (``6_setup_WC.rpt`` and the three others) of the second run.
 
-====== ====== ============ ========================== ====================================
-Check  Corner Slack        Start point                End point
-====== ====== ============ ========================== ====================================
-setup  WC     +95.42 ps    ``i_apb_psel``             ``o_apb_prdata[2]``
-setup  BC     +319.28 ps   ``i_apb_penable``          ``o_apb_prdata[2]``
-hold   WC     +25.07 ps    ``i_m_axi_rdata[178]``     ``u_dma.u_rd.rd_data_r[178]``
-hold   BC     +4.00 ps     ``u_cache.rd_data_r[86]``  ``u_cache.g_ref[2]`` ...
-                                                      ``g_256x256.u_macro``
-====== ====== ============ ========================== ====================================
+===== ====== ========== ============================ ======================================================
+Check Corner Slack      Start point                  End point
+===== ====== ========== ============================ ======================================================
+setup WC     +175.80 ps ``i_apb_penable``            ``o_apb_prdata[1]``
+setup BC     +364.60 ps ``i_rst_n``                  ``o_s_axis_tready``
+hold  WC     +35.37 ps  ``u_warp/u_beat.p2_fx_r[5]`` ``u_warp/u_beat.g_ref[2].g_lane[0].u_interp.fx1_r[1]``
+hold  BC     +9.84 ps   ``u_warp/u_beat.p2_fx_r[5]`` ``u_warp/u_beat.g_ref[2].g_lane[0].u_interp.fx1_r[1]``
+===== ====== ========== ============================ ======================================================
 
-The worst setup paths run from the APB select through the register read
-multiplexer to the read data port, as the specification makes the read
-data valid in the access phase without a wait state.
+The worst setup paths are port-to-port paths. At WC the APB enable runs
+through the register read multiplexer to the read data, which the
+specification makes valid in the access phase without a wait state. At BC
+the reset runs to the input TREADY, which must be low in the cycle in which
+the reset is sampled.
 
-2.4 Layout With the Units Kept
-------------------------------
+2.4 Earlier Runs
+----------------
 
-``make pnr PNR_UNITS=1`` lays out the netlist of ``make equiv`` (section 3)
-with its modules kept (``OPENROAD_HIERARCHICAL``) and with repair told to
-add no port to a module and to remove none. With the units kept, the macro
-placer lines the die edges with macros, so pins are kept only off the edges
-of macros closer to the die edge than the core margin. One run, on the
-netlist of revision b15903a, passed with the figures below, read the same
-way as those of section 2.2.
-
-======================================== ================
-Figure                                   Units kept
-======================================== ================
-Die area                                 513,498 um2
-Cell area                                203,873 um2
-Utilisation of the core                  42.1%
-Hold buffers, clock tree and global      464 and 5,434
-route stages
-Setup worst slack, WC                    +189.3 ps
-Setup worst slack, BC                    +382.3 ps
-Hold worst slack, WC                     +53.6 ps
-Hold worst slack, BC                     +7.3 ps
-Router violations                        0
-Wall time                                2,047 s
-Measured by                              ``make pnr PNR_UNITS=1``
-======================================== ================
-
-The routed netlist keeps all 27 modules, but its proof fails (section 3.4).
+Four earlier runs laid out the flat netlist of ``make synth-reduced``
+(``make pnr PNR_UNITS=1`` was then the units-kept mode, now the default). The
+first two used netlists whose one-read one-write arrays were tiled from
+``fakeregfile_128x64`` macros, and in both the router gave up with 886 and
+1,545 violations left, almost all on M4 within 1.5 um of the pin edge of such
+a macro. That macro's M4 supply wires end 0.024 um from its pins, where those
+of ``fakeregfile_64x64`` and ``fakeregfile_32x46`` end 0.072 um from theirs,
+so the RAM wrapper no longer uses it (``doc/synthesis.rst`` section 3.1). The
+third run was stopped after the clock tree, which left -134.7 ps on the
+port-to-port path from ``i_rst_n`` to ``o_m_axi_rready``, and the ready
+outputs and the interrupt now come from flip-flops. The fourth run, on the
+RTL before the changes of this revision, passed (+95.4 ps setup at WC,
++4.0 ps hold at BC, no router violation), but its flat netlist could not be
+proved (section 3.1). A units-kept run of that RTL also passed, but layout
+left unit port bits undriven, so only 6 of its 27 modules were proved.
 
 3 Equivalence
 =============
@@ -269,95 +252,77 @@ run out of its time or memory budget, or no answer fails it.
 3.2 Netlists
 ------------
 
-The netlist that is proved is the one that ``make equiv`` writes
-(``syn/reduced_units/vtnr_top.v`` in the build folder). It is not the netlist
-that ``make pnr`` lays out, which is the flat netlist of
-``make synth-reduced``. Both are built from the same RTL with the same script
-and settings, but the kept borders change the logic next to them, so the flat
-netlist is not proved. The layout flow flattens the netlist it reads unless
-it is told to keep the modules (section 2.4). The table below compares
-the two netlists of this RTL.
-
-========================================= ================= =================
-Figure                                    Flat              Units kept
-========================================= ================= =================
-Cells                                     795,185           850,568
-Registers                                 174,395           185,118
-Area                                      186,996.9 um2     194,414.5 um2
-Measured by                               ``make            ``make equiv``
-                                          synth-reduced``
-========================================= ================= =================
-
-The netlist with the units kept has 7.0% more cells, 6.1% more registers and
-4.0% more area, because registers and logic that are equal on both sides of a
-border are no longer shared. Its layout is given in section 2.4.
+Two netlists are proved: the one that ``make equiv`` writes
+(``syn/reduced_units/vtnr_top.v`` in the build folder) and the routed one
+that ``make pnr`` writes from it (``6_final.v`` of the flow's results), given
+as ``EQ_NETLIST``. The checker refuses a path through a symbolic link, so the
+routed netlist is copied into a folder of its own first. The flat netlist of
+``make synth-reduced`` is not laid out by default and is not proved. The
+kept borders give the units netlist about 7% more cells and 4% more area than
+the flat one, because registers and logic that are equal on both sides of a
+border are no longer shared.
 
 3.3 Results
 -----------
 
-The table below gives the result of each module of the netlist with the
-units split as in section 3.1. The netlist was written by ``make equiv`` from
-a copy of revision b15903a, and its synthesis took 229 s (850,568 cells,
-185,118 registers, 194,414.5 um2). Every job ran in the same ``make equiv``,
-two at a time, each on one thread with a budget of 4,800 s and 3 GB. The two
-SAD arrays ran with hints, and the synthesis of each array for its hints took
-12 s (43,259 cells for ``vtnr_fine`` and 43,077 for ``vtnr_composer_refine``),
-which the wall times below leave out. The machine ran other jobs at the same
-time, so the wall times vary with its load.
+The table below gives the result of each module of the synthesized netlist of
+section 1 and of the routed netlist of the second layout run, with the units
+split as in section 3.1. Both were proved from a copy of this RTL, each module
+against the same reference. The jobs ran two or three at a time, each on one
+thread with a budget of 4,800 s and 3 GB. The two SAD arrays ran with hints,
+whose synthesis took 9 s to 12 s per array and is left out of the wall times.
+The machine ran other jobs at the same time, so the wall times vary with its
+load.
 
-============================== ========= ============ ========== ===========
-Module                         Cells     Result       Wall time  Peak memory
-============================== ========= ============ ========== ===========
-``vtnr_cache``                 210,286   equivalent   190 s      1,868 MB
-``vtnr_composer_refine``       194,846   equivalent   323 s      2,719 MB
-``vtnr_fine``                  111,384   equivalent   86 s       952 MB
-``vtnr_coarse``                48,517    equivalent   57 s       641 MB
-``vtnr_sad_array`` (fine)      42,675    equivalent   87 s       823 MB
-``vtnr_sad_array`` (refine)    42,609    equivalent   81 s       858 MB
-``vtnr_warp``                  30,896    equivalent   36 s       467 MB
-``vtnr_input_dec``             22,797    equivalent   15 s       383 MB
-``vtnr_input_bsum``            17,714    equivalent   12 s       367 MB
-``vtnr_dma``                   17,265    equivalent   14 s       370 MB
-``vtnr_filter``                15,289    equivalent   6 s        243 MB
-``vtnr_seq``                   13,835    equivalent   13 s       266 MB
-``vtnr_composer``              9,990     equivalent   9 s        252 MB
-``vtnr_field_join``            9,873     equivalent   4 s        181 MB
-``vtnr_stats``                 9,093     equivalent   10 s       274 MB
-``vtnr_confidence``            8,978     equivalent   5 s        209 MB
-``vtnr_input``                 8,110     equivalent   53 s       329 MB
-``vtnr_writeout``              6,304     equivalent   15 s       268 MB
-``vtnr_field_writer``          6,295     equivalent   4 s        187 MB
-``vtnr_composer_load``         6,009     equivalent   2 s        179 MB
-``vtnr_emitter``               5,578     equivalent   4 s        172 MB
-``vtnr_composer_front``        4,727     equivalent   5 s        194 MB
-``vtnr_linebuf``               3,104     equivalent   5 s        161 MB
-``vtnr_composer_band``         2,949     equivalent   1 s        121 MB
-``vtnr_regs``                  1,310     equivalent   2 s        103 MB
-``vtnr_input_slice``           142       equivalent   1 s        113 MB
-``vtnr_top``                   19        equivalent   1 s        152 MB
-============================== ========= ============ ========== ===========
+============================== ======= =========== ===== ============ ========== =====
+Module                         Cells   Synthesized Time  Routed cells Routed     Time
+============================== ======= =========== ===== ============ ========== =====
+``vtnr_cache``                 209,972 equivalent  385 s 230,295      equivalent 140 s
+``vtnr_composer_refine``       194,846 equivalent  405 s 209,508      equivalent 234 s
+``vtnr_fine``                  111,430 equivalent  122 s 122,085      equivalent 76 s
+``vtnr_coarse``                48,825  equivalent  62 s  54,131       equivalent 45 s
+``vtnr_sad_array`` (fine)      42,752  equivalent  110 s 45,094       equivalent 84 s
+``vtnr_sad_array`` (refine)    42,609  equivalent  105 s 45,221       equivalent 85 s
+``vtnr_warp``                  30,899  equivalent  60 s  40,229       equivalent 49 s
+``vtnr_input_dec``             22,912  equivalent  20 s  24,579       equivalent 15 s
+``vtnr_input_bsum``            17,714  equivalent  18 s  18,674       equivalent 16 s
+``vtnr_dma``                   17,265  equivalent  26 s  18,909       equivalent 17 s
+``vtnr_filter``                15,287  equivalent  12 s  16,556       equivalent 9 s
+``vtnr_seq``                   13,817  equivalent  16 s  15,428       refused    1 s
+``vtnr_composer``              9,990   equivalent  11 s  14,563       equivalent 9 s
+``vtnr_field_join``            9,873   equivalent  6 s   10,589       equivalent 5 s
+``vtnr_stats``                 9,093   equivalent  19 s  9,423        equivalent 10 s
+``vtnr_confidence``            8,978   equivalent  8 s   10,143       equivalent 6 s
+``vtnr_input``                 7,882   equivalent  81 s  8,708        equivalent 40 s
+``vtnr_writeout``              6,304   equivalent  19 s  7,235        equivalent 18 s
+``vtnr_field_writer``          6,296   equivalent  10 s  7,079        equivalent 4 s
+``vtnr_composer_load``         6,009   equivalent  5 s   6,497        equivalent 3 s
+``vtnr_emitter``               5,579   equivalent  7 s   5,965        equivalent 3 s
+``vtnr_composer_front``        4,694   equivalent  7 s   5,087        equivalent 4 s
+``vtnr_linebuf``               3,104   equivalent  9 s   4,208        equivalent 5 s
+``vtnr_composer_band``         2,927   equivalent  3 s   4,000        equivalent 2 s
+``vtnr_regs``                  1,310   equivalent  2 s   1,536        equivalent 2 s
+``vtnr_input_slice``           142     equivalent  2 s   170          equivalent 2 s
+``vtnr_top``                   19      equivalent  3 s   6,790        refused    1 s
+============================== ======= =========== ===== ============ ========== =====
 
-Every module is proved, so ``make equiv`` passes at revision b15903a. The
-whole target took about 13.5 minutes. This revision drives the AXI ready
-outputs and the interrupt from flip-flops in ``vtnr_dma`` and ``vtnr_regs``,
-and these are part of the proved netlist.
+Every module of the synthesized netlist is proved, so ``make equiv`` passes
+on this RTL, in about 17 minutes with its synthesis. In the routed netlist
+25 of the 27 modules are proved. The checker refused ``vtnr_seq`` and
+``vtnr_top``, because the output ``o_commit_refused`` of ``vtnr_seq`` has no
+driver there. Its only reader outside the unit is an assertion of
+``vtnr_regs``, which synthesis leaves out, so the bit is read by no logic
+outside ``vtnr_seq``, and after its driver was released at the end of the
+floorplan, repair disconnected the port. The routed netlist is therefore not
+proved as a whole. Holding the drivers of every port bit that no logic
+outside its unit reads, as for constant bits, is expected to remove this,
+but has not been run.
 
-3.4 Routed Netlist
-------------------
-
-The routed netlist of section 2.4 was proved module by module with
-``make equiv EQ_NETLIST=...``, with the settings of section 3.3. Six of the
-27 modules were proved equivalent: the two SAD arrays, ``vtnr_stats``,
-``vtnr_emitter``, ``vtnr_regs`` and ``vtnr_input_slice``. The checker refused
-the other 21, ``vtnr_top`` among them, because an output port of the module
-has no driver in the routed netlist. Where a unit drives several output bits
-from one net (for example the constant and repeated address bits of
-``o_rd_req`` in ``vtnr_coarse``), layout removed the buffers behind those
-bits, connected the loads in the next unit to the one remaining net and left
-the other port bits unconnected. The routed design keeps its function
-across the border, but each unit alone no longer drives all of its ports, so
-no unit-by-unit proof of it can pass. The routed netlist is therefore not
-proved.
+In the routed netlist of the first layout run 24 of the 27 modules were
+proved. The checker refused ``vtnr_input_dec``, ``vtnr_input`` and
+``vtnr_top``, because bit 260 of the decimator's current-line output had lost
+its tie and buffer, so the port had no driver. No unit reads that bit. The
+second run holds the drivers of constant bits through layout (section 2.1).
 
 4 Gate-Level Tests
 ==================
@@ -366,14 +331,14 @@ proved.
 ----------
 
 ``make gate`` runs top-level tests of ``dv/tests/top.list`` on the netlist of
-``make synth-reduced`` in the four-state simulator. The file list is
-``dv/tb/tb.f`` with ``rtl/vtnr.f`` replaced by the RTL packages, the RAM
-models ``rtl/vtnr_ram_sp_model.sv`` and ``rtl/vtnr_ram_1r1w_model.sv``, the
-netlist and the platform's cell models (RVT, without timing). Each macro of
-the netlist is simulated by the RAM model of its size
+``make equiv`` in the four-state simulator. The file list is ``dv/tb/tb.f``
+with ``rtl/vtnr.f`` replaced by the RTL packages, the RAM models
+``rtl/vtnr_ram_sp_model.sv`` and ``rtl/vtnr_ram_1r1w_model.sv``, the netlist
+and the platform's cell models (RVT, without timing). Each macro of the
+netlist is simulated by the RAM model of its size
 (``syn/vtnr_macro_models.sv``). Every flip-flop and RAM word starts unknown.
 ``VTNR_GATE_LEVEL`` is defined, so that the testbench can leave out monitors
-that read nets inside the RTL units, which the flat netlist does not have.
+that read nets inside the RTL units, which the netlist does not have.
 
 ``syn/vtnr_gate_check.sv`` is bound to the netlist. From the first clock edge
 that samples ``i_rst_n`` low, it checks at every rising edge that every valid
@@ -386,23 +351,20 @@ error, and the check passes.
 4.2 Results
 -----------
 
-The table below gives the tests run by ``make gate`` on the netlist of
-section 1, the one that was laid out, each on one thread. The first two ran
-in one call of the target and the third in a second call (``GATE_TESTS``).
+The table below gives the tests run by one call of ``make gate`` on the
+netlist of section 1, the one that was laid out, each on one thread
+(``GATE_TESTS``).
 
 =============================== ====== ============================ ========= ==========
 Test                            Result Figures                      Edges     Wall time
                                                                     checked
 =============================== ====== ============================ ========= ==========
-``top_random_s11``              pass   232x72, 8 frames             210,533   1,550 s
-``top_motion_read_error_b16``   pass   96x96, read errors in frames 122,929   586 s
+``top_motion_read_error_b16``   pass   96x96, read errors in frames 122,929   670 s
                                        5 to 7, 9 frames
-``top_motion_accuracy_b16``     pass   96.9% of 350 textured blocks 145,644   685 s
-                                       within a quarter pixel
-                                       (limit 95%), 11 frames
+``top_random_s11``              pass   232x72, 8 frames             210,533   1,174 s
 =============================== ====== ============================ ========= ==========
 
-In all three runs the check of section 4.1 found every control output known at
+In both runs the check of section 4.1 found every control output known at
 every edge after reset. The machine ran other jobs at the same time, so the
 wall times are longer than those of an idle machine.
 
@@ -411,26 +373,23 @@ wall times are longer than those of an idle machine.
 
 The list below gives the open issues and limits of these targets.
 
-* The routed netlist is not proved equal to the RTL. ``make equiv`` proves
-  every module of a netlist of the same RTL synthesized with the units kept
-  (section 3.3). That netlist also routes (section 2.4), but layout moves
-  repeated output bits across unit borders, so only 6 of the 27 modules of
-  the routed netlist are proved (section 3.4). Keeping a buffer behind every
-  port of a unit during layout has not been tried.
+* The routed netlist is proved for 25 of its 27 modules (section 3.3).
+  ``vtnr_seq`` and ``vtnr_top`` are refused for a port bit that no logic
+  outside ``vtnr_seq`` reads and that layout left undriven.
 * The layout is of the reduced build. The full build (414 macros) has not
   been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
-* The worst setup paths are combinational paths between ports: the APB read
-  data from the select and enable inputs (+95.4 ps) and the AXI4 valid
-  outputs from ``i_rst_n`` through their output gates. The second kind
-  missed by 84.9 ps after the clock tree of the fourth run and was recovered
-  at global route. Both depend on where the pins are placed.
+* The worst setup paths are combinational paths between ports, the APB read
+  data from the select and enable inputs. They depend on where the pins are
+  placed, and after the clock tree they missed by 141.7 ps in the first run
+  and by 3.9 ps in the second before repair at global route.
 * The minimum port delays are taken from the clock pin of
   ``u_regs.slverr_r``, which stands for the far side's clock. A port whose
   far flip-flop is clocked earlier than this pin is checked optimistically
   for hold. The maximum delays are given from ``i_clk``, so input paths are
   timed with the insertion delay (about 530 ps to 580 ps at WC) as extra
   margin and output paths without it.
-* ``layout/pins.tcl`` keeps pins off edges that face a macro within 25 um.
+* The drivers of constant unit port bits are held through layout, so they
+  are never sized.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
 * Detailed routing of the reduced netlist needs about 11 GB.

@@ -10,7 +10,7 @@
  * ============================================================================= */
 
 #define VTNR_ID_VALUE                   0x56544E52u
-#define VTNR_VERSION_VALUE              0x00010000u  /* release 1.0 */
+#define VTNR_VERSION_VALUE              0x00010000u
 #define VTNR_VERSION_MAJOR_SHIFT        16u
 #define VTNR_VERSION_MAJOR_MASK         0xFFFF0000u
 #define VTNR_VERSION_MINOR_SHIFT        0u
