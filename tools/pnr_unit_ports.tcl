@@ -28,6 +28,22 @@ proc drives_constant {inst} {
   return 1
 }
 
+# A driver whose loads all sit in its own module feeds a port bit that no
+# logic outside the unit reads
+proc read_outside {inst iterm} {
+  set net [$iterm getNet]
+  if {$net eq "NULL"} {
+    return 0
+  }
+  set module [$inst getModule]
+  foreach load [$net getITerms] {
+    if {[$load getIoType] eq "INPUT" && [[$load getInst] getModule] ne $module} {
+      return 1
+    }
+  }
+  return 0
+}
+
 proc set_port_driver_touch {mod_net value} {
   set drivers 0
   if {$mod_net eq "NULL" || $mod_net eq ""} {
@@ -38,7 +54,7 @@ proc set_port_driver_touch {mod_net value} {
       continue
     }
     set inst [$iterm getInst]
-    if {!$value && [drives_constant $inst]} {
+    if {!$value && ([drives_constant $inst] || ![read_outside $inst $iterm])} {
       continue
     }
     $inst setDoNotTouch $value
