@@ -51,8 +51,8 @@ and remove none. Every port of a unit keeps a buffer or tie of its own. The
 floorplan removes logic whose outputs nobody reads, which across a unit
 border would take the driver of an output bit that the next unit ignores, so
 the driver of every unit port bit is held until the floorplan ends. Drivers
-of constant bits stay held to the end, because repair otherwise removes a
-tie and its buffer when no unit reads the bit. The files of the
+of constant bits and of bits that no logic outside the unit reads stay held
+to the end, because repair otherwise disconnects such a port. The files of the
 layout are listed in the table below.
 
 ========================= ===================================================
@@ -125,7 +125,9 @@ cores. In the first, the drivers of constant port bits were released after
 the floorplan like the others, and repair removed one of them (bit 260 of
 the decimator's current-line output, which no unit reads), so three modules
 of its routed netlist could not be proved (section 3.3). The second run keeps
-those drivers. The table below gives the figures of both, read by
+those drivers. It released the drivers of bits that no logic outside their
+unit reads, which are now held as well (section 3.3), and a run with that
+hold had not finished when these figures were written. The table below gives the figures of both, read by
 ``layout/pnr_summary.py`` from the flow's final metrics and reports, with the
 timing taken from extracted parasitics. The target of every slack is 0 ps or
 more and the target of the router violations is 0.
@@ -314,9 +316,9 @@ driver there. Its only reader outside the unit is an assertion of
 ``vtnr_regs``, which synthesis leaves out, so the bit is read by no logic
 outside ``vtnr_seq``, and after its driver was released at the end of the
 floorplan, repair disconnected the port. The routed netlist is therefore not
-proved as a whole. Holding the drivers of every port bit that no logic
-outside its unit reads, as for constant bits, is expected to remove this,
-but has not been run.
+proved as a whole. The layout now holds the drivers of every port bit that
+no logic outside its unit reads, as for constant bits, but no run with that
+hold had finished when these figures were written.
 
 In the routed netlist of the first layout run 24 of the 27 modules were
 proved. The checker refused ``vtnr_input_dec``, ``vtnr_input`` and
@@ -388,8 +390,8 @@ The list below gives the open issues and limits of these targets.
   for hold. The maximum delays are given from ``i_clk``, so input paths are
   timed with the insertion delay (about 530 ps to 580 ps at WC) as extra
   margin and output paths without it.
-* The drivers of constant unit port bits are held through layout, so they
-  are never sized.
+* The drivers of constant unit port bits, and of bits that no logic outside
+  the unit reads, are held through layout, so they are never sized.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
 * Detailed routing of the reduced netlist needs about 11 GB.
