@@ -120,64 +120,63 @@ stopped can be continued from its last finished stage with
 2.2 Results
 -----------
 
-Two runs of ``make pnr`` were made on the netlist of section 1, each on 4
-cores. In the first, the drivers of constant port bits were released after
-the floorplan like the others, and repair removed one of them (bit 260 of
-the decimator's current-line output, which no unit reads), so three modules
-of its routed netlist could not be proved (section 3.3). The second run keeps
-those drivers. It released the drivers of bits that no logic outside their
-unit reads, which are now held as well (section 3.3), and a run with that
-hold had not finished when these figures were written. The table below gives the figures of both, read by
-``layout/pnr_summary.py`` from the flow's final metrics and reports, with the
-timing taken from extracted parasitics. The target of every slack is 0 ps or
-more and the target of the router violations is 0.
+Three runs of ``make pnr`` were made on the netlist of section 1, the first
+two on 4 cores and the third on 8. In the first, the drivers of constant port
+bits were released after the floorplan like the others, and repair removed one
+of them (bit 260 of the decimator's current-line output, which no unit reads),
+so three modules of its routed netlist could not be proved (section 3.3). The
+second run keeps those drivers, but released those of bits that no logic
+outside their unit reads, and one such bit lost its connection (section 3.3).
+The third run holds both kinds. The table below gives the figures of the last
+two, read by ``layout/pnr_summary.py`` from the flow's final metrics and
+reports, with the timing taken from extracted parasitics. The target of every
+slack is 0 ps or more and the target of the router violations is 0.
 
 ======================================== ================ ================
-Figure                                   Second run       First run
+Figure                                   Third run        Second run
 ======================================== ================ ================
 Die area                                 518,854 um2      518,854 um2
 Core area                                490,041 um2      490,041 um2
-Cell area                                206,319 um2      206,223 um2
+Cell area                                206,521 um2      206,319 um2
 Macro area                               74,623 um2       74,623 um2
 Utilisation of the core                  42.1%            42.1%
 Macros                                   120              120
-Hold buffers, clock tree stage           2,326            877
-Hold buffers, global route stage         6,225            5,036
-Setup worst slack, WC                    +175.8 ps        +81.1 ps
-Setup worst slack, BC                    +364.6 ps        +307.3 ps
-Hold worst slack, WC                     +35.4 ps         +37.7 ps
-Hold worst slack, BC                     +9.8 ps          +12.5 ps
+Hold buffers, clock tree stage           2,770            2,326
+Hold buffers, global route stage         6,437            6,225
+Setup worst slack, WC                    +149.6 ps        +175.8 ps
+Setup worst slack, BC                    +361.6 ps        +364.6 ps
+Hold worst slack, WC                     +33.2 ps         +35.4 ps
+Hold worst slack, BC                     +13.1 ps         +9.8 ps
 Setup and hold violations                0                0
 Router violations                        0                0
 Antenna violations                       0                0
-Wall time                                2,708 s          2,730 s
+Wall time                                1,744 s          2,708 s
 Measured by                              ``make pnr``     ``make pnr``
 ======================================== ================ ================
 
 After the clock tree the setup slack was -141.7 ps in the first run and
 -3.9 ps in the second, on the APB read path from ``i_apb_psel`` to
-``o_apb_prdata``, and timing repair at global route brought it to +81.1 ps
-and +175.8 ps.
+``o_apb_prdata``, and timing repair at global route made it positive.
 
 2.3 Worst Paths
 ---------------
 
 The table below gives the worst path of each check and corner, from the
-final reports (``6_setup_WC.rpt`` and the three others) of the second run.
+final reports (``6_setup_WC.rpt`` and the three others) of the third run.
 
-===== ====== ========== ============================ ======================================================
-Check Corner Slack      Start point                  End point
-===== ====== ========== ============================ ======================================================
-setup WC     +175.80 ps ``i_apb_penable``            ``o_apb_prdata[1]``
-setup BC     +364.60 ps ``i_rst_n``                  ``o_s_axis_tready``
-hold  WC     +35.37 ps  ``u_warp/u_beat.p2_fx_r[5]`` ``u_warp/u_beat.g_ref[2].g_lane[0].u_interp.fx1_r[1]``
-hold  BC     +9.84 ps   ``u_warp/u_beat.p2_fx_r[5]`` ``u_warp/u_beat.g_ref[2].g_lane[0].u_interp.fx1_r[1]``
-===== ====== ========== ============================ ======================================================
+===== ====== ========== =============================== =============================================================================================
+Check Corner Slack      Start point                     End point
+===== ====== ========== =============================== =============================================================================================
+setup WC     +149.58 ps ``i_apb_penable``               ``o_apb_prdata[22]``
+setup BC     +361.59 ps ``i_rst_n``                     ``o_m_axis_tvalid``
+hold  WC     +33.25 ps  ``u_composer/u_band/req_r[50]`` ``u_dma/u_rd.g_split[5].u_split.addr_r[15]``
+hold  BC     +13.10 ps  ``u_cache/rd_data_r[83]``       ``u_cache/g_ref[0].u_ref_cache.g_bank[0].u_bank.g_macro.g_row[1].g_col[0].g_256x256.u_macro``
+===== ====== ========== =============================== =============================================================================================
 
 The worst setup paths are port-to-port paths. At WC the APB enable runs
 through the register read multiplexer to the read data, which the
 specification makes valid in the access phase without a wait state. At BC
-the reset runs to the input TREADY, which must be low in the cycle in which
+the reset runs to the output TVALID, which must be low in the cycle in which
 the reset is sampled.
 
 2.4 Earlier Runs
@@ -279,46 +278,49 @@ load.
 ============================== ======= =========== ===== ============ ========== =====
 Module                         Cells   Synthesized Time  Routed cells Routed     Time
 ============================== ======= =========== ===== ============ ========== =====
-``vtnr_cache``                 209,972 equivalent  385 s 230,295      equivalent 140 s
-``vtnr_composer_refine``       194,846 equivalent  405 s 209,508      equivalent 234 s
-``vtnr_fine``                  111,430 equivalent  122 s 122,085      equivalent 76 s
-``vtnr_coarse``                48,825  equivalent  62 s  54,131       equivalent 45 s
-``vtnr_sad_array`` (fine)      42,752  equivalent  110 s 45,094       equivalent 84 s
-``vtnr_sad_array`` (refine)    42,609  equivalent  105 s 45,221       equivalent 85 s
-``vtnr_warp``                  30,899  equivalent  60 s  40,229       equivalent 49 s
-``vtnr_input_dec``             22,912  equivalent  20 s  24,579       equivalent 15 s
-``vtnr_input_bsum``            17,714  equivalent  18 s  18,674       equivalent 16 s
-``vtnr_dma``                   17,265  equivalent  26 s  18,909       equivalent 17 s
-``vtnr_filter``                15,287  equivalent  12 s  16,556       equivalent 9 s
-``vtnr_seq``                   13,817  equivalent  16 s  15,428       refused    1 s
-``vtnr_composer``              9,990   equivalent  11 s  14,563       equivalent 9 s
-``vtnr_field_join``            9,873   equivalent  6 s   10,589       equivalent 5 s
-``vtnr_stats``                 9,093   equivalent  19 s  9,423        equivalent 10 s
-``vtnr_confidence``            8,978   equivalent  8 s   10,143       equivalent 6 s
-``vtnr_input``                 7,882   equivalent  81 s  8,708        equivalent 40 s
-``vtnr_writeout``              6,304   equivalent  19 s  7,235        equivalent 18 s
-``vtnr_field_writer``          6,296   equivalent  10 s  7,079        equivalent 4 s
-``vtnr_composer_load``         6,009   equivalent  5 s   6,497        equivalent 3 s
-``vtnr_emitter``               5,579   equivalent  7 s   5,965        equivalent 3 s
-``vtnr_composer_front``        4,694   equivalent  7 s   5,087        equivalent 4 s
-``vtnr_linebuf``               3,104   equivalent  9 s   4,208        equivalent 5 s
-``vtnr_composer_band``         2,927   equivalent  3 s   4,000        equivalent 2 s
-``vtnr_regs``                  1,310   equivalent  2 s   1,536        equivalent 2 s
-``vtnr_input_slice``           142     equivalent  2 s   170          equivalent 2 s
-``vtnr_top``                   19      equivalent  3 s   6,790        refused    1 s
+``vtnr_cache``                 209,972 equivalent  385 s 229,923      equivalent 149 s
+``vtnr_composer_refine``       194,846 equivalent  405 s 209,840      equivalent 251 s
+``vtnr_fine``                  111,430 equivalent  122 s 121,685      equivalent 83 s
+``vtnr_coarse``                48,825  equivalent  62 s  54,295       equivalent 57 s
+``vtnr_sad_array`` (fine)      42,752  equivalent  110 s 45,224       equivalent 75 s
+``vtnr_sad_array`` (refine)    42,609  equivalent  105 s 45,298       equivalent 80 s
+``vtnr_warp``                  30,899  equivalent  60 s  39,779       equivalent 42 s
+``vtnr_input_dec``             22,912  equivalent  20 s  24,579       equivalent 11 s
+``vtnr_input_bsum``            17,714  equivalent  18 s  18,666       equivalent 13 s
+``vtnr_dma``                   17,265  equivalent  26 s  19,843       equivalent 14 s
+``vtnr_filter``                15,287  equivalent  12 s  16,790       equivalent 8 s
+``vtnr_seq``                   13,817  equivalent  16 s  15,112       equivalent 11 s
+``vtnr_composer``              9,990   equivalent  11 s  14,088       equivalent 7 s
+``vtnr_field_join``            9,873   equivalent  6 s   10,602       equivalent 5 s
+``vtnr_stats``                 9,093   equivalent  19 s  9,426        equivalent 10 s
+``vtnr_confidence``            8,978   equivalent  8 s   9,875        equivalent 4 s
+``vtnr_input``                 7,882   equivalent  81 s  8,702        equivalent 37 s
+``vtnr_writeout``              6,304   equivalent  19 s  7,361        equivalent 13 s
+``vtnr_field_writer``          6,296   equivalent  10 s  7,187        equivalent 4 s
+``vtnr_composer_load``         6,009   equivalent  5 s   6,477        equivalent 2 s
+``vtnr_emitter``               5,579   equivalent  7 s   5,976        equivalent 4 s
+``vtnr_composer_front``        4,694   equivalent  7 s   5,505        equivalent 4 s
+``vtnr_linebuf``               3,104   equivalent  9 s   4,304        equivalent 4 s
+``vtnr_composer_band``         2,927   equivalent  3 s   4,048        equivalent 2 s
+``vtnr_regs``                  1,310   equivalent  2 s   1,568        equivalent 2 s
+``vtnr_input_slice``           142     equivalent  2 s   177          equivalent 1 s
+``vtnr_top``                   19      equivalent  3 s   7,837        refused    1 s
 ============================== ======= =========== ===== ============ ========== =====
 
 Every module of the synthesized netlist is proved, so ``make equiv`` passes
-on this RTL, in about 17 minutes with its synthesis. In the routed netlist
-25 of the 27 modules are proved. The checker refused ``vtnr_seq`` and
-``vtnr_top``, because the output ``o_commit_refused`` of ``vtnr_seq`` has no
-driver there. Its only reader outside the unit is an assertion of
-``vtnr_regs``, which synthesis leaves out, so the bit is read by no logic
-outside ``vtnr_seq``, and after its driver was released at the end of the
-floorplan, repair disconnected the port. The routed netlist is therefore not
-proved as a whole. The layout now holds the drivers of every port bit that
-no logic outside its unit reads, as for constant bits, but no run with that
-hold had finished when these figures were written.
+on this RTL, in about 17 minutes with its synthesis. In the routed netlist of
+the third run 26 of the 27 modules are proved. The checker refused
+``vtnr_top``, because a net of ``vtnr_top`` that feeds inputs of
+``vtnr_cache``, ``vtnr_composer``, ``vtnr_emitter`` and ``vtnr_field_writer``
+has no driver there. Its cause has not been examined. The routed netlist is
+therefore not proved as a whole.
+
+In the routed netlist of the second run 25 of the 27 modules were proved. The
+checker refused ``vtnr_seq`` and ``vtnr_top``, because the output
+``o_commit_refused`` of ``vtnr_seq`` had no driver. Its only reader outside
+the unit is an assertion of ``vtnr_regs``, which synthesis leaves out, and
+after its driver was released at the end of the floorplan, repair
+disconnected the port. The third run holds such drivers.
 
 In the routed netlist of the first layout run 24 of the 27 modules were
 proved. The checker refused ``vtnr_input_dec``, ``vtnr_input`` and
@@ -375,9 +377,9 @@ wall times are longer than those of an idle machine.
 
 The list below gives the open issues and limits of these targets.
 
-* The routed netlist is proved for 25 of its 27 modules (section 3.3).
-  ``vtnr_seq`` and ``vtnr_top`` are refused for a port bit that no logic
-  outside ``vtnr_seq`` reads and that layout left undriven.
+* The routed netlist is proved for 26 of its 27 modules (section 3.3).
+  ``vtnr_top`` is refused for a net that feeds four units and has no driver
+  in the routed netlist.
 * The layout is of the reduced build. The full build (414 macros) has not
   been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
 * The worst setup paths are combinational paths between ports, the APB read
