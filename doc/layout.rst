@@ -267,9 +267,9 @@ border are no longer shared.
 -----------
 
 The table below gives the result of each module of the synthesized netlist of
-section 1 and of the routed netlist of the second layout run, with the units
+section 1 and of the routed netlist of the third layout run, with the units
 split as in section 3.1. Both were proved from a copy of this RTL, each module
-against the same reference. The jobs ran two or three at a time, each on one
+against the same reference. The jobs ran two to four at a time, each on one
 thread with a budget of 4,800 s and 3 GB. The two SAD arrays ran with hints,
 whose synthesis took 9 s to 12 s per array and is left out of the wall times.
 The machine ran other jobs at the same time, so the wall times vary with its
