@@ -11,9 +11,10 @@ Coverage of the block is taken from the simulator's own coverage tool
 the configurations of shorter tests on frames of 512x512 and 2048x128 and are
 left out by ``COVERAGE_FILTER``. ``make test`` builds every bench with line
 coverage, which also gives the branch points, and with user coverage, which
-records the covergroups of the top-level testbench, and every test writes
-its own data file. The files are merged, and the figures are the tool's own
-totals of the merged data, read once per coverage type with its type filter.
+records the covergroups of the top-level and tile cache testbenches, and
+every test writes its own data file. The files are merged, and the figures
+are the tool's own totals of the merged data, read once per coverage type
+with its type filter.
 The four-state list is not part of the measurement.
 
 The table below gives the figures and their targets.
@@ -104,11 +105,12 @@ names no bin fails the run.
 4 Cover Points
 ==============
 
-The test plan's cover points are covergroups of the class ``vtnr_coverage``
-(``dv/tb/vtnr_coverage.svh``), sampled by ``dv/tb/tb_coverage.svh`` in the
-top-level testbench. The tool counts their bins. Plain coverpoints and plain
-crosses are used because the simulator ignores ``binsof`` and returns zero
-from ``get_coverage()``.
+The cover points of the top-level testbench are covergroups of the class
+``vtnr_coverage`` (``dv/tb/vtnr_coverage.svh``), sampled by
+``dv/tb/tb_coverage.svh``. Those of the tile cache testbench are covergroups
+of its class ``Coverage`` in ``dv/unit/cache/tb_cache.sv``. The tool counts
+their bins. Plain coverpoints and plain crosses are used because the simulator
+ignores ``binsof`` and returns zero from ``get_coverage()``.
 
 The table below lists the covergroups, their bins and where each is sampled.
 
@@ -136,6 +138,19 @@ Covergroup           Bins                                 Sampled from
                      change, scene cut
 ``cg_hold``          Start of frame held by ENABLE low,   The input stream and
                      no committed set, slot not free      the register shadow
+``cg_read``          Cache read kind (hit, pending hit,   Every read of the
+                     miss), port (estimator, warp) and    cache testbench
+                     their cross, poison (none, burst,
+                     slot row, both), stall on a pending
+                     tile, position outside the frame
+                     (none, columns, line)
+``cg_post``          Post taken at once, on a full        Every post of the
+                     table, on exhausted slots or after   cache testbench
+                     another wait, poster (composer,
+                     fine estimator), window border
+                     (none, left, right, top, bottom)
+``cg_refill``        Refill that waited for a commit,     Every refill of the
+                     refill error, refetch of a tile      cache testbench
 ==================== ==================================== =====================
 
 The rules below decide a bin where the sample is not a plain value.
@@ -158,7 +173,8 @@ The rules below decide a bin where the sample is not a plain value.
 =========
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run``
-on a clean copy of this build's RTL and tests, with six jobs. Of the 227
+on a clean copy of the previous build's RTL and tests, with six jobs, before
+the RTL changes and the ``top_sof_*`` tests of this build. Of the 227
 tests, 226 wrote data, all of them taken from the runs of ``make test``. The
 one without data is ``top_motion_accuracy_b8``, which fails as a known issue,
 so its points are not counted.

@@ -10,8 +10,7 @@ requirements and the plan, and a second set of cases was worked later against
 the plan and the requirements. Each row below gives a case that broke the
 plan, its severity, the change now in the specification or the design, and
 the tests or runs that cover it. The tests are named as in ``dv/tests/*.list``
-and run in ``make test``. A row whose cover depends on a unit that is not yet
-built says so. The third table gives the cases found in a release reading of
+and run in ``make test``. The third table gives the cases found in a release reading of
 the zero-vector build and those worked through the motion chain, and the
 fourth the review of the tile cache that allocates at post and the cases
 found by random runs with motion and failing reads.
@@ -35,11 +34,10 @@ The table below lists the findings of the first review.
                                                         assertion checks the geometry.
 3  Holding frame t+1 until frame t's scene-cut critical No barrier: the confidence unit    Latency in ``top_tput_*`` (every
    decision lost about one pipeline depth per           applies the cut in block order,    line of every frame),
-   frame and latency grew without bound.                and the input limits pixels held   ``seq_scene_cut``. A scene cut at
-                                                        to a fixed bound.                  the top level needs the SAD test,
-                                                                                           which needs the estimators
-4  At ranges 5, 9 and 13 the fine search       major    The fine centre is clamped into    Not built yet (fine estimator).
-   centred on four times the coarse vector              the range (specification 8.2).     Rule in the specification
+   frame and latency grew without bound.                and the input limits pixels held   ``seq_scene_cut``,
+                                                        to a fixed bound.                  ``top_scene_cut``
+4  At ranges 5, 9 and 13 the fine search       major    The fine centre is clamped into    ``fine_clamp``, ``fine_ranges``,
+   centred on four times the coarse vector              the range (specification 8.2).     ``top_motion_range``
    had no candidate inside the range.
 5  Video was accepted right after reset with   major    ENABLE resets to 0, no TREADY and  ``top_sof_first_cycle``,
    default settings, and a legal commit could           no memory traffic before an        ``top_commit_overlap``,
@@ -50,9 +48,9 @@ The table below lists the findings of the first review.
    overwrote pixels before the history                  the write-out of that column, and  order assertions in
    write-out read them.                                 a line is released only when both  ``vtnr_filter`` and
                                                         emitted and written out.           ``vtnr_input``
-7  The composer needed two serial DRAM round   critical Field band fetched a block row     Not built yet (composer)
-   trips per block.                                     ahead and a FIFO between the
-                                                        composer's front and refine stages
+7  The composer needed two serial DRAM round   critical Field band fetched a block row     ``composer_perf8``,
+   trips per block.                                     ahead and a FIFO between the       ``composer_perf16``,
+                                                        composer's front and refine stages ``composer_field_row``
 8  At 8x8 with an odd block count per row, the critical The last odd block is written as   ``top_width_8mod16``,
    write-back waited for a partner block that           a half word.                       ``top_odd_sizes``
    never came.
@@ -62,10 +60,10 @@ The table below lists the findings of the first review.
                                                         video-stall run is reported.       ``top_tput_2048x128_b8``,
                                                                                            ``top_tput_stall_512x512_b16``
 10 The read budget assumed 1.2 beats per cycle major    Capacity taken as 1.0 beat per     ``dma_read_perf`` (1.0 beat per
-   where the R channel carries 1.0.                     cycle, worst case to be measured   cycle). The worst case needs the
-                                                        and reported.                      estimators, not built yet
-11 The fine estimator's dependent rounds and   a minor  41 + 2P cycles a block with        Not built yet (fine estimator)
-   serial load did not fit an 8x8 block.                double-buffered window and block
+   where the R channel carries 1.0.                     cycle, worst case to be measured   cycle), worst case reported by
+                                                        and reported.                      ``top_tput_worst_512x512_b8``
+11 The fine estimator's dependent rounds and a minor    41 + 2P cycles a block with        ``fine_budget_b8``,
+   serial load did not fit an 8x8 block.                double-buffered window and block   ``fine_budget_b16``
 == =========================================== ======== ================================== =================================
 
 The table below lists the cases of the second set.
@@ -91,9 +89,9 @@ The table below lists the cases of the second set.
 16 After a read error the output depended on   major    A failed tile carries its poison,  ``top_read_error_decerr``,
    DRAM timing, and a t-1 error spoiled the             exclusion starts at the first      ``top_read_error_slverr``,
    other references through v1.                         block in order whose source uses   ``top_timing_independence``,
-                                                                                           ``cache_random_s1``,
-                                                        it, and composition without v1 is  ``cache_late_fail_s7``. The v1
-                                                        specified.                         rule needs the composer
+                                                                                           ``cache_random_b8_s1``,
+                                                        it, and composition without v1 is  ``cache_errors_b8_s11``,
+                                                        specified.                         ``composer_lost_*`` tests
 17 A write error removed a frame from the      major    A failed frame keeps its position  ``top_write_error_slverr``,
    list, so reference k no longer meant frame           in the list, so reference k always ``top_write_error_decerr``,
    t-k and composed vectors pointed at the              names frame t-k.                   ``seq_write_err``
@@ -135,7 +133,8 @@ RTL was written.
                                                         engine crossings in the DMA.
 24 Two mutant waivers rested on reasons that   minor    Both were run again with the       ``make mutants``, m25 by
    end with the estimators.                             estimators. m25 is killed, and     ``top_scene_cut``
-                                                        m09's reason still holds.
+                                                        m09 left with the old tile cache,
+                                                        so no row is waived.
 25 A coarse vector one decimated pixel off     major    Accuracy measured on 1,000 or more ``model_accuracy``,
    leaves the true vector outside the fine              textured blocks per block size.    ``top_motion_accuracy_b16``,
    search, so accuracy rested on 48 blocks.             Two search changes were evaluated  ``top_motion_accuracy_b8``
@@ -145,8 +144,9 @@ RTL was written.
 26 Tiles of blocks in flight with different    major    Each tile cache splits its sets    ``top_tput_opposite_b16``,
    vectors could evict each other in the                between the estimator and warp     ``top_tput_opposite_b8``,
    tile cache, and the estimators' windows              ports and keeps 16 refills in      ``top_tput_rotation_b16``,
-   evicted the warp's until the 2048x128                flight. Latency and some frame     ``top_tput_rotation_b8``,
-   runs stalled.                                        periods still miss (README).       ``top_tput_2048x128_b16``
+   evicted the warp's until the 2048x128                flight. The cache that allocates   ``top_tput_rotation_b8``,
+   runs stalled.                                        at post (rows 30 and 31) later     ``top_tput_2048x128_b16``
+                                                        replaced the split.
 27 A search window that depended on the        critical Search windows are fixed           ``fine_poison``,
    evaluated candidates made the failure rule           rectangles per block, and the      ``top_motion_read_error_b16``,
    depend on data that may itself be failed,            decimated and field bands fail     ``top_motion_read_error_b8``,

@@ -9,19 +9,19 @@ Thirteen units are proved with SymbiYosys at small or shipped sizes: the flop
 FIFO, the RAM FIFO, the DMA burst splitter, the DMA arbiter, the DMA
 outstanding burst pool, the slot ring of the sequencer, the median unit, the
 fine search and its loader, the front and refinement stages of the composer,
-the sequencer with its slot ring, and the slot bookkeeping of the tile cache. Each proof reads
-the unit's own RTL through the slang front end of Yosys and places it in a
-property wrapper in ``dv/formal/``. The wrapper holds a reference model
-written from the unit's contract, the input contracts as assumptions, and the
-properties.
+the sequencer with its slot ring, and the slot bookkeeping of the tile cache.
+Each proof reads the unit's own RTL through the slang front end of Yosys and
+places it in a property wrapper in ``dv/formal/``. The wrapper holds a
+reference model written from the unit's contract, the input contracts as
+assumptions, and the properties.
 
 The proof engines take only immediate assertions or single-expression
 assertions, so every property is written twice in its wrapper. The proof form
 (``ifdef FORMAL``) uses immediate assertions. The simulation form uses the same
 expressions as concurrent assertions and is run by the testbenches
-``tb_formal_props`` and ``tb_formal_units`` of section 6. Note that the slang front end defines
-``SYNTHESIS``, so the concurrent assertions inside the RTL files take no part
-in the proofs. They are run in simulation only.
+``tb_formal_props`` and ``tb_formal_units`` of section 6. Note that the slang
+front end defines ``SYNTHESIS``, so the concurrent assertions inside the RTL
+files take no part in the proofs. They are run in simulation only.
 
 ``make formal`` runs every proof task and prints a table from
 ``build/formal/summary.txt``. It fails when a tool is missing, when a task
@@ -57,25 +57,23 @@ of the frame last allocated to each slot and of the contexts that hold
 references. The tile slots are checked against a record of the window table
 entries that name each slot, kept apart from the unit's own table.
 
-The fine search and the composer refinement compute a cost for every
-candidate in the shared absolute-difference array. Their proofs replace the
-array's accumulator by a free value with a Yosys cut point, and the fine
-search proof also frees its winner comparison. A free cost stands for every
-window and block, so the range properties hold for any image content. These
-two proofs and the loader proof lower the processes and make the cut before
-``prep``, so the windows and current blocks that no property reads are
-removed before its checks. With the cut after ``prep`` the refinement task did
-not get past the front end within 120 s once a property read the winner
-registers. The
-sequencer proof frees the commit check results and the format and base change
-flags in the same way, which covers every register set the check can pass.
+The fine search and the composer refinement compute a cost for every candidate
+in the shared absolute-difference array. Their proofs replace the array's
+accumulator by a free value with a Yosys cut point, and the fine search proof
+also frees its winner comparison. A free cost stands for every window and
+block, so the range properties hold for any image content. These two proofs and
+the loader proof lower the processes and make the cut before ``prep``, so the
+windows and current blocks that no property reads are removed before its
+checks. With the cut after ``prep`` the refinement task did not get past the
+front end within 120 s once a property read the winner registers. The sequencer
+proof frees the commit check results and the format and base change flags in
+the same way, which covers every register set the check can pass.
 
-Three proof kinds are used. k-induction (smtbmc) proves a property for every
-reachable state when both its base case and its induction step of depth k
-pass. PDR (abc pdr) proves it for every reachable state without a depth. A
-bounded check (smtbmc) proves it for the first N cycles after reset only.
-Cover tasks show that the wrappers reach their interesting states, and the
-depth of each cover task is given in section 3.
+Two proof kinds are used. k-induction (smtbmc) proves a property for every
+reachable state when both its base case and its induction step of depth k pass.
+PDR (abc pdr) proves it for every reachable state without a depth. No task is a
+bounded check. Cover tasks show that the wrappers reach their interesting
+states, and the depth of each cover task is given in section 3.
 
 3 Results
 =========
@@ -83,9 +81,7 @@ depth of each cover task is given in section 3.
 The table below gives each proof task, as measured by ``make formal`` on the
 shared eight-core machine with two tasks at a time. Times are wall-clock
 seconds of the task. The whole run took 383 s while the machine's load average
-stood near 15, so the times are upper figures. The two tile slot rows come
-from an earlier run, as section 4.13 states, and took 123 s and 15 s in this
-one.
+stood near 15, so the times are upper figures.
 
 ======================= ================================ ================= ====== =======
 Task                    Unit and size                    Kind              Result Seconds
@@ -123,9 +119,9 @@ composer_refine_prove   vtnr_composer_refine             k-induction, k 3  PASS 
 composer_refine_cover   vtnr_composer_refine             cover, depth 16   PASS   18
 seq_prove               vtnr_seq, 6 slots, 4 contexts    k-induction, k 2  PASS   104
 seq_cover               vtnr_seq, 6 slots, 4 contexts    cover, depth 24   PASS   39
-cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS   178
+cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS   123
                         handles
-cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   25
+cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   15
                         handles
 ======================= ================================ ================= ====== =======
 
@@ -482,9 +478,7 @@ and tie the ring pointers, the walked flags and the release walk to the
 handle counts at the ports. The slot matched by the decide stage must also be
 in use. The slot, window and index arrays are mapped to flops before the
 proof (``memory_map``), because with them as solver arrays the induction step
-did not finish within ten minutes. The two tile slot rows of the table were
-measured by ``make formal-cache_slots`` alone, and the prove task used 177 s
-of CPU.
+did not finish within ten minutes.
 
 The base case covers the first cycle after reset only, so an error deeper in
 the state space fails the induction step and leaves the task undecided rather
@@ -575,12 +569,12 @@ reading the wrappers and the RTL, not by a proof.
 6 Simulation of the properties
 ==============================
 
-``tb_formal_props`` instantiates every wrapper (FIFO depths 1, 3 and 4, RAM
-FIFO depths 2, 3 and 16, the splitter, arbiters of 3 and 6 requesters, the
-small and write DMA pools, and the slot ring), drives them randomly within the
-contracts of section 5 for 40,000 cycles with one reset in the middle, and
-counts the failures of the concurrent assertions. It also fails when a
-wrapper never reaches its interesting states, for example fewer than ten
+``tb_formal_props`` instantiates the wrappers of the first seven units (FIFO
+depths 1, 3 and 4, RAM FIFO depths 2, 3 and 16, the splitter, arbiters of 3 and
+6 requesters, the small and write DMA pools, and the slot ring), drives them
+randomly within the contracts of section 5 for 40,000 cycles with one reset in
+the middle, and counts the failures of the concurrent assertions. It also fails
+when a wrapper never reaches its interesting states, for example fewer than ten
 tracked FIFO tokens, a RAM FIFO that is never full or an arbiter wait shorter
 than N - 1. The runs are listed below.
 
@@ -615,9 +609,9 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
 7 Known limits
 ==============
 
-* The read DMA pool proof finished in 18 s with bitwuzla. With yices its
-  induction step did not finish within five minutes, so the pool and slot ring
-  proofs use bitwuzla.
+* The pool and slot ring proofs use bitwuzla, because with yices the
+  induction step of the read DMA pool proof did not finish within five
+  minutes.
 * The arbiter bound counts takes. A cycle without a take does not advance the
   arbiter, so no bound in cycles holds when the consumer stalls.
 * The concurrent assertions inside the RTL are not part of the proofs, as

@@ -26,12 +26,21 @@ The table below lists the units, their modules and the state each one owns.
 Unit               Modules                   Owns
 ================== ========================= ==================================
 Registers          vtnr_regs                 Live set, STATUS, IRQ_ENABLE
-Frame sequencer    vtnr_seq                  Contexts, slots, history list,
-                                             commit counters, block scheduler
-AXI4 DMA           vtnr_dma                  Read and write engines, ID table,
-                                             outstanding pool
+Frame sequencer    vtnr_seq,                 Contexts, slots, history list,
+                   vtnr_seq_check,           commit counters, block scheduler
+                   vtnr_seq_slots,
+                   vtnr_seq_sched
+AXI4 DMA           vtnr_dma,                 Read and write engines, ID table,
+                   vtnr_dma_rd,              outstanding pool
+                   vtnr_dma_wr,
+                   vtnr_dma_split,
+                   vtnr_dma_arb,
+                   vtnr_dma_pool,
+                   vtnr_dma_slice
 Input stage        vtnr_input,               Input slice, frame-length checker,
-                   vtnr_input_slice          decimator, block sums
+                   vtnr_input_slice,         decimator, block sums
+                   vtnr_input_dec,
+                   vtnr_input_bsum
 Line buffer        vtnr_linebuf              48 lines of SRAM, port arbiter
 History write-out  vtnr_writeout             Strip write-out, line release
 Field join         vtnr_field_join           Field items waiting for their
