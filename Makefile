@@ -18,7 +18,7 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-sim test-four-state test-model clean \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-sim test-four-state test-model test-sw clean \
         synth synth-reduced pnr equiv gate
 
 all: lint elab test
@@ -97,7 +97,7 @@ gate:
 # which the compiler cache (where installed) compiles once.
 TEST_CACHE ?= $(shell command -v ccache)
 
-test: test-model test-sim
+test: test-model test-sw test-sim
 
 test-sim:
 	OBJCACHE=$(TEST_CACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache \
@@ -110,6 +110,12 @@ test-four-state:
 
 test-model:
 	$(PYTHON) dv/scripts/check_model.py
+
+# The register header against the specified register map
+test-sw:
+	@mkdir -p $(BUILD)
+	$(CC) -std=c11 -Wall -Wextra -Werror -I sw dv/sw/regs_check.c -o $(BUILD)/regs_check
+	$(BUILD)/regs_check
 
 clean:
 	rm -rf $(BUILD)

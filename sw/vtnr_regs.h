@@ -70,6 +70,7 @@
 #define VTNR_EV_CONFIG_ERR_MASK         0x00000020u
 #define VTNR_EV_STATS_READY_SHIFT       6u
 #define VTNR_EV_STATS_READY_MASK        0x00000040u
+#define VTNR_EV_ALL_SHIFT               0u
 #define VTNR_EV_ALL_MASK                0x0000007Fu
 
 /* =============================================================================
@@ -91,6 +92,7 @@
 
 #define VTNR_ERR_FRAME_SHIFT            0u
 #define VTNR_ERR_FRAME_MASK             0x0000FFFFu
+/* REF is a READ_ERR field, it reads as zero in WRITE_ERR */
 #define VTNR_ERR_REF_SHIFT              16u
 #define VTNR_ERR_REF_MASK               0x00030000u
 #define VTNR_ERR_RESP_SHIFT             18u
@@ -157,6 +159,7 @@
 
 /* A base is 4 KB aligned. LO holds address bits 31:12 in place, HI holds
  * address bits 39:32 in its low byte. */
+#define VTNR_SLOT_LO_BASE_SHIFT         12u
 #define VTNR_SLOT_LO_BASE_MASK          0xFFFFF000u
 #define VTNR_SLOT_HI_BASE_SHIFT         0u
 #define VTNR_SLOT_HI_BASE_MASK          0x000000FFu
