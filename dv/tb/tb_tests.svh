@@ -1418,7 +1418,10 @@ endtask
 // Dispatch
 // ===========================================================================
 
-task automatic run_test(string name);
+// The tests of this file form two groups, each dispatched from a process of
+// its own in tb_top.sv.
+task automatic run_base_test(string name, output bit known);
+  known = 1'b1;
   case (name)
     "smoke":                         test_smoke();
     "random":                        test_random();
@@ -1448,33 +1451,19 @@ task automatic run_test(string name);
     "apb_first_cycle":               test_apb_first_cycle();
     "reset_midtraffic":              test_reset_midtraffic();
     "enable_midframe":               test_enable_midframe();
+    default:                         known = 1'b0;
+  endcase
+endtask
+
+task automatic run_block_test(string name, output bit known);
+  known = 1'b1;
+  case (name)
     "registers":                     test_registers();
     "irq":                           test_irq();
     "throughput":                    test_throughput();
     "base_change":                   test_base_change();
     "timing_independence":           test_timing_independence();
     "speckle_static":                test_speckle_static();
-    default: begin
-      bit known;
-      run_motion_test(name, known);
-      if (known) return;
-      run_port_test(name, known);
-      if (known) return;
-      run_review_test(name, known);
-      if (known) return;
-      run_motion_random_test(name, known);
-      if (known) return;
-      run_config_random_test(name, known);
-      if (known) return;
-      run_fault_random_test(name, known);
-      if (known) return;
-      run_sof_corner_test(name, known);
-      if (known) return;
-      run_write_fail_test(name, known);
-      if (known) return;
-      vtnr_tb_log::error($sformatf("unknown test %s", name));
-      $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
-      $fatal(1, "unknown test");
-    end
+    default:                         known = 1'b0;
   endcase
 endtask

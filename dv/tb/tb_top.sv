@@ -221,10 +221,45 @@ module tb_top;
   `include "tb_tests_fault_random.svh"
   `include "tb_tests_sof_corner.svh"
   `include "tb_tests_write_fail.svh"
+  `include "tb_tests_trace.svh"
 
   // ===========================================================================
   // Test selection
   // ===========================================================================
+
+  // Every group of tests is dispatched from a process of its own, so that no
+  // process holds the code of every test. The main process sets up the
+  // environment and hands its random state to the groups; the one group that
+  // knows the test runs it with that state, as if the main process ran it.
+  localparam int unsigned TestGroups = 11;
+
+  bit                    test_go = 1'b0;
+  string                 test_randstate;
+  bit [TestGroups-1:0]   group_done = '0;
+  bit [TestGroups-1:0]   group_known = '0;
+
+`define VTNR_TEST_GROUP(INDEX, DISPATCH) \
+  initial begin : g_group_``INDEX \
+    bit known; \
+    wait (test_go); \
+    process::self().set_randstate(test_randstate); \
+    DISPATCH(test_name, known); \
+    group_known[INDEX] = known; \
+    group_done[INDEX]  = 1'b1; \
+  end
+
+  `VTNR_TEST_GROUP(0, run_base_test)
+  `VTNR_TEST_GROUP(1, run_block_test)
+  `VTNR_TEST_GROUP(2, run_motion_test)
+  `VTNR_TEST_GROUP(3, run_port_test)
+  `VTNR_TEST_GROUP(4, run_review_test)
+  `VTNR_TEST_GROUP(5, run_motion_random_test)
+  `VTNR_TEST_GROUP(6, run_config_random_test)
+  `VTNR_TEST_GROUP(7, run_fault_random_test)
+  `VTNR_TEST_GROUP(8, run_sof_corner_test)
+  `VTNR_TEST_GROUP(9, run_write_fail_test)
+  `VTNR_TEST_GROUP(10, run_trace_test)
+`undef VTNR_TEST_GROUP
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -255,7 +290,14 @@ module tb_top;
     join_none
 
     vtnr_tb_log::info($sformatf("test %s seed %0d", test_name, seed));
-    run_test(test_name);
+    test_randstate = process::self().get_randstate();
+    test_go        = 1'b1;
+    wait (&group_done);
+    if (group_known == '0) begin
+      vtnr_tb_log::error($sformatf("unknown test %s", test_name));
+      $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
+      $fatal(1, "unknown test");
+    end
     finish_run();
   end
 
