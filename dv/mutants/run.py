@@ -22,8 +22,10 @@ HERE = ROOT / "dv" / "mutants"
 MAX_WAIVED = 2
 
 # One object file per generated file, so the compiler cache (OBJCACHE) can
-# reuse every file that a mutant leaves unchanged.
-FLAGS = [*VERILATOR_FLAGS, "--output-groups", "0"]
+# reuse every file that a mutant leaves unchanged. The C++ is compiled without
+# optimization: a build then takes a third of the time and a run three to four
+# times as long, and the builds are most of the work.
+FLAGS = [*VERILATOR_FLAGS, "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O0"]
 
 # A kill needs one of these in the run log. Any other end without TEST PASSED
 # is a crash.
