@@ -59,6 +59,13 @@ export PRE_IO_PLACEMENT_TCL = $(LAYOUT_DIR)/pins.tcl
 # macros closer to the die than the core margin then exclude an edge.
 ifeq ($(OPENROAD_HIERARCHICAL),1)
 export PIN_MACRO_REACH = 10
+
+# A driver copied to split the loads of a unit output stays inside the unit,
+# and the loads left to the original lose their driver at the top level. The
+# placer therefore keeps none of its timing repairs, and timing repair copies
+# no gate.
+export GPL_KEEP_OVERFLOW = 0
+export SKIP_GATE_CLONING = 1
 endif
 
 # =============================================================================
