@@ -44,13 +44,10 @@ module vtnr_cache_port
 );
 
   localparam int unsigned BANKS = CACHE_BANKS;
-  localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned IDX_W = 5;
   localparam int unsigned OFF_W = 7;
   localparam int unsigned LIM_W = 6;
   localparam int unsigned STRIP_SEL = 2 ** WIN_STRIP_W;
-
-  typedef logic signed [POS_W-1:0] pos_t;
 
   // ===========================================================================
   // Request skid
@@ -79,18 +76,6 @@ module vtnr_cache_port
   // ===========================================================================
   // Clamp stage
   // ===========================================================================
-
-  function automatic logic [DIM_W-1:0] clamp_pos(input pos_t value, input pos_t limit);
-    logic [DIM_W-1:0] clamped;
-    if (value < 0) begin
-      clamped = '0;
-    end else if (value > limit) begin
-      clamped = DIM_W'(limit);
-    end else begin
-      clamped = DIM_W'(value);
-    end
-    return clamped;
-  endfunction
 
   logic                         head_ctx_valid;
   logic                         head_ref_avail;

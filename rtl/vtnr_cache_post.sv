@@ -29,22 +29,6 @@ module vtnr_cache_post
     output window_t              o_walk_window
 );
 
-  localparam int unsigned POS_W = DIM_W + 2;
-
-  typedef logic signed [POS_W-1:0] pos_t;
-
-  function automatic logic [DIM_W-1:0] clamp_pos(input pos_t value, input pos_t limit);
-    logic [DIM_W-1:0] clamped;
-    if (value < 0) begin
-      clamped = '0;
-    end else if (value > limit) begin
-      clamped = DIM_W'(limit);
-    end else begin
-      clamped = DIM_W'(value);
-    end
-    return clamped;
-  endfunction
-
   // ===========================================================================
   // Intake
   // ===========================================================================

@@ -48,14 +48,13 @@ module vtnr_coarse
   localparam int unsigned ROW_W = $clog2(WINDOW);
   localparam int unsigned STEP_W = 4;
   localparam int unsigned SEL_W = $clog2(2 * STRIP_PIXELS);
-  localparam int unsigned POS_W = DEC_W + 2;
+  localparam int unsigned DEC_POS_W = DEC_W + 2;
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned FINE_MARGIN = 3;
 
-  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [DEC_POS_W-1:0] dec_pos_t;
   typedef logic signed [STEP_W-1:0] step_t;
-  typedef logic signed [DIM_W+1:0] pixel_pos_t;
   typedef logic [2*STRIP_PIXELS-1:0][PIXEL_W-1:0] pair_t;
 
   // Slot numbers past NUM_SLOTS select nothing, so no read passes the end.
@@ -69,7 +68,7 @@ module vtnr_coarse
     return failed;
   endfunction
 
-  function automatic pos_t clamp(input pos_t value, input pos_t limit);
+  function automatic dec_pos_t clamp(input dec_pos_t value, input dec_pos_t limit);
     if (value < 0) begin
       return '0;
     end else if (value > limit) begin
@@ -236,31 +235,31 @@ module vtnr_coarse
 
   // Support samples and context values are registered first, and the band
   // window is placed from them in the next cycle.
-  logic                                    has_ref_r;
-  logic                                    block16_r;
-  logic [            2:0]                  steps_r;
-  pos_t                                    dec_width_max_r;
-  pos_t                                    dec_height_max_r;
-  pos_t                                    row_first_r;
-  pos_t [            3:0]                  support_x_r;
-  pos_t [            3:0]                  support_y_r;
-  logic [            3:0][DEC_GROUP_W-1:0] group_r;
-  logic [            3:0][            1:0] column_offset_r;
-  logic [            3:0][            1:0] row_offset_r;
-  logic [LINE_BEAT_W-1:0]                  cur_beat_first_r;
-  logic [LINE_BEAT_W-1:0]                  cur_beat_second_r;
-  logic                                    cur_two_r;
-  logic [            3:0][      SEL_W-1:0] cur_select_r;
-  pos_t                                    band_first_r;
-  logic [      ROW_W-1:0]                  band_last_row_r;
-  logic [      DEC_W-1:0]                  band_last_line_r;
-  logic [LINE_BEAT_W-1:0]                  band_beat_first_r;
-  logic [LINE_BEAT_W-1:0]                  band_beat_second_r;
-  logic                                    band_two_r;
-  logic [     WINDOW-1:0][      SEL_W-1:0] band_select_r;
-  logic [     SLOT_W-1:0]                  ref_slot_r;
-  logic [    RANGE_W-1:0]                  range_r;
-  logic [            7:0]                  penalty_r;
+  logic                                        has_ref_r;
+  logic                                        block16_r;
+  logic     [            2:0]                  steps_r;
+  dec_pos_t                                    dec_width_max_r;
+  dec_pos_t                                    dec_height_max_r;
+  dec_pos_t                                    row_first_r;
+  dec_pos_t [            3:0]                  support_x_r;
+  dec_pos_t [            3:0]                  support_y_r;
+  logic     [            3:0][DEC_GROUP_W-1:0] group_r;
+  logic     [            3:0][            1:0] column_offset_r;
+  logic     [            3:0][            1:0] row_offset_r;
+  logic     [LINE_BEAT_W-1:0]                  cur_beat_first_r;
+  logic     [LINE_BEAT_W-1:0]                  cur_beat_second_r;
+  logic                                        cur_two_r;
+  logic     [            3:0][      SEL_W-1:0] cur_select_r;
+  dec_pos_t                                    band_first_r;
+  logic     [      ROW_W-1:0]                  band_last_row_r;
+  logic     [      DEC_W-1:0]                  band_last_line_r;
+  logic     [LINE_BEAT_W-1:0]                  band_beat_first_r;
+  logic     [LINE_BEAT_W-1:0]                  band_beat_second_r;
+  logic                                        band_two_r;
+  logic     [     WINDOW-1:0][      SEL_W-1:0] band_select_r;
+  logic     [     SLOT_W-1:0]                  ref_slot_r;
+  logic     [    RANGE_W-1:0]                  range_r;
+  logic     [            7:0]                  penalty_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,27 +272,27 @@ module vtnr_coarse
   end
 
   always_ff @(posedge i_clk) begin
-    logic [2:0] steps;
-    pos_t       width_max;
-    pos_t       height_max;
-    pos_t       x_base;
-    pos_t       y_base;
+    logic     [2:0] steps;
+    dec_pos_t       width_max;
+    dec_pos_t       height_max;
+    dec_pos_t       x_base;
+    dec_pos_t       y_base;
     if (load_state_r == LOAD_PREP) begin
       steps      = 3'((32'(i_ctx_table[load_desc_r.ctx].cfg.search_range) + 3) >> 2);
-      width_max  = pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_width) - pos_t'(1);
-      height_max = pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_height) - pos_t'(1);
+      width_max  = dec_pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_width) - dec_pos_t'(1);
+      height_max = dec_pos_t'(i_ctx_table[load_desc_r.ctx].geom.dec_height) - dec_pos_t'(1);
       if (i_ctx_table[load_desc_r.ctx].cfg.block16) begin
-        x_base = pos_t'({load_desc_r.bx, 2'b00});
-        y_base = pos_t'({load_desc_r.by, 2'b00});
+        x_base = dec_pos_t'({load_desc_r.bx, 2'b00});
+        y_base = dec_pos_t'({load_desc_r.by, 2'b00});
         row_first_r <= y_base;
       end else begin
-        x_base = pos_t'({load_desc_r.bx, 1'b0}) - pos_t'(1);
-        y_base = pos_t'({load_desc_r.by, 1'b0}) - pos_t'(2);
-        row_first_r <= pos_t'({load_desc_r.by, 1'b0});
+        x_base = dec_pos_t'({load_desc_r.bx, 1'b0}) - dec_pos_t'(1);
+        y_base = dec_pos_t'({load_desc_r.by, 1'b0}) - dec_pos_t'(2);
+        row_first_r <= dec_pos_t'({load_desc_r.by, 1'b0});
       end
       for (int k = 0; k < 4; k++) begin
-        support_x_r[k] <= clamp(x_base + pos_t'(k), width_max);
-        support_y_r[k] <= clamp(y_base + pos_t'(k), height_max);
+        support_x_r[k] <= clamp(x_base + dec_pos_t'(k), width_max);
+        support_y_r[k] <= clamp(y_base + dec_pos_t'(k), height_max);
       end
 
       steps_r          <= steps;
@@ -306,35 +305,35 @@ module vtnr_coarse
   end
 
   always_ff @(posedge i_clk) begin
-    pos_t x_first;
-    pos_t x_last;
-    pos_t column;
-    pos_t line_first;
+    dec_pos_t x_first;
+    dec_pos_t x_last;
+    dec_pos_t column;
+    dec_pos_t line_first;
     if (load_state_r == LOAD_PLACE) begin
       for (int k = 0; k < 4; k++) begin
         column_offset_r[k] <= 2'(support_x_r[k] - support_x_r[0]);
         row_offset_r[k]    <= 2'(support_y_r[k] - support_y_r[0]);
         group_r[k]         <= load_desc_r.dec_group + DEC_GROUP_W'(support_y_r[k] - row_first_r);
-        cur_select_r[k]    <= SEL_W'(support_x_r[k] - {support_x_r[0][POS_W-1:4], 4'b0000});
+        cur_select_r[k]    <= SEL_W'(support_x_r[k] - {support_x_r[0][DEC_POS_W-1:4], 4'b0000});
       end
       cur_beat_first_r  <= LINE_BEAT_W'(support_x_r[0] >> 4);
       cur_beat_second_r <= LINE_BEAT_W'(support_x_r[3] >> 4);
       cur_two_r         <= (support_x_r[0] >> 4) != (support_x_r[3] >> 4);
 
-      x_first = clamp(support_x_r[0] - pos_t'(steps_r), dec_width_max_r);
-      x_last  = clamp(support_x_r[3] + pos_t'(steps_r), dec_width_max_r);
+      x_first = clamp(support_x_r[0] - dec_pos_t'(steps_r), dec_width_max_r);
+      x_last  = clamp(support_x_r[3] + dec_pos_t'(steps_r), dec_width_max_r);
       for (int k = 0; k < WINDOW; k++) begin
-        column = clamp(support_x_r[0] - pos_t'(steps_r) + pos_t'(k), dec_width_max_r);
-        band_select_r[k] <= SEL_W'(column - {x_first[POS_W-1:4], 4'b0000});
+        column = clamp(support_x_r[0] - dec_pos_t'(steps_r) + dec_pos_t'(k), dec_width_max_r);
+        band_select_r[k] <= SEL_W'(column - {x_first[DEC_POS_W-1:4], 4'b0000});
       end
       band_beat_first_r  <= LINE_BEAT_W'(x_first >> 4);
       band_beat_second_r <= LINE_BEAT_W'(x_last >> 4);
       band_two_r         <= (x_first >> 4) != (x_last >> 4);
 
-      line_first = support_y_r[0] - pos_t'(steps_r);
+      line_first = support_y_r[0] - dec_pos_t'(steps_r);
       band_first_r     <= line_first;
       band_last_row_r  <= ROW_W'(support_y_r[3] - support_y_r[0]) + ROW_W'({steps_r, 1'b0});
-      band_last_line_r <= DEC_W'(clamp(support_y_r[3] + pos_t'(steps_r), dec_height_max_r));
+      band_last_line_r <= DEC_W'(clamp(support_y_r[3] + dec_pos_t'(steps_r), dec_height_max_r));
       low_line_r       <= DEC_W'(clamp(line_first, dec_height_max_r));
     end
   end
@@ -363,20 +362,20 @@ module vtnr_coarse
   // Window reads from the band
   // ===========================================================================
 
-  logic              band_busy_r;
-  logic [ ROW_W-1:0] band_row_r;
-  pos_t              band_line_r;
-  logic              band_half_r;
-  logic              band_row_end;
-  pos_t              band_line;
-  logic              band_data_r;
-  logic [ ROW_W-1:0] band_data_row_r;
-  logic              band_data_half_r;
-  logic              band_data_end_r;
-  logic [WORD_W-1:0] band_hold_r;
-  logic              window_failed_r;
-  logic              line_bad;
-  logic [  BY_W-1:0] line_row;
+  logic                  band_busy_r;
+  logic     [ ROW_W-1:0] band_row_r;
+  dec_pos_t              band_line_r;
+  logic                  band_half_r;
+  logic                  band_row_end;
+  dec_pos_t              band_line;
+  logic                  band_data_r;
+  logic     [ ROW_W-1:0] band_data_row_r;
+  logic                  band_data_half_r;
+  logic                  band_data_end_r;
+  logic     [WORD_W-1:0] band_hold_r;
+  logic                  window_failed_r;
+  logic                  line_bad;
+  logic     [  BY_W-1:0] line_row;
 
   assign band_low = (load_state_r == LOAD_WAIT) && load_ready && has_ref_r;
   assign band_line = clamp(band_line_r, dec_height_max_r);
@@ -425,7 +424,7 @@ module vtnr_coarse
         band_half_r <= !band_row_end;
         if (band_row_end) begin
           band_row_r  <= band_row_r + 1'b1;
-          band_line_r <= band_line_r + pos_t'(1);
+          band_line_r <= band_line_r + dec_pos_t'(1);
         end
         if (!band_half_r) begin
           window_failed_r <= window_failed_r || line_bad;
@@ -573,23 +572,23 @@ module vtnr_coarse
   // Search stage
   // ===========================================================================
 
-  desc_t            search_desc_r;
-  logic             search_valid_r;
-  logic             search_ref_r;
-  logic             search_lost_r;
-  logic             search_done_r;
-  logic             search_start;
-  logic             search_busy;
-  logic             search_done;
-  step_t            best_x;
-  step_t            best_y;
-  step_t            left_x_r;
-  step_t            left_y_r;
-  pixel_pos_t       search_range_r;
-  logic       [5:0] search_size_r;
-  pixel_pos_t       search_block_x_r;
-  pixel_pos_t       search_block_y_r;
-  logic             result_move;
+  desc_t       search_desc_r;
+  logic        search_valid_r;
+  logic        search_ref_r;
+  logic        search_lost_r;
+  logic        search_done_r;
+  logic        search_start;
+  logic        search_busy;
+  logic        search_done;
+  step_t       best_x;
+  step_t       best_y;
+  step_t       left_x_r;
+  step_t       left_y_r;
+  pos_t        search_range_r;
+  logic  [5:0] search_size_r;
+  pos_t        search_block_x_r;
+  pos_t        search_block_y_r;
+  logic        result_move;
 
   assign transfer     = buffer_full_r && !search_valid_r;
   assign search_start = transfer && has_ref_r;
@@ -644,12 +643,12 @@ module vtnr_coarse
   always_ff @(posedge i_clk) begin
     if (transfer) begin
       search_desc_r <= load_desc_r;
-      search_range_r <= pixel_pos_t'(range_r);
+      search_range_r <= pos_t'(range_r);
       search_size_r <= 6'(block_pixels(block16_r) + DIM_W'(2 * FINE_MARGIN));
-      search_block_x_r <= block16_r ? pixel_pos_t'({load_desc_r.bx, 4'b0000}) :
-                                      pixel_pos_t'({load_desc_r.bx, 3'b000});
-      search_block_y_r <= block16_r ? pixel_pos_t'({load_desc_r.by, 4'b0000}) :
-                                      pixel_pos_t'({load_desc_r.by, 3'b000});
+      search_block_x_r <= block16_r ? pos_t'({load_desc_r.bx, 4'b0000}) :
+                                      pos_t'({load_desc_r.bx, 3'b000});
+      search_block_y_r <= block16_r ? pos_t'({load_desc_r.by, 4'b0000}) :
+                                      pos_t'({load_desc_r.by, 3'b000});
     end
   end
 
@@ -771,7 +770,7 @@ module vtnr_coarse
   a_window_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     band_rd_en |-> (DEC_W + 1)'(band_line) < lines_ready &&
-                   band_line >= pos_t'(low_line_r));
+                   band_line >= dec_pos_t'(low_line_r));
   a_search_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) search_start |-> !search_busy);
 `endif

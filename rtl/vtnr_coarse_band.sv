@@ -50,11 +50,11 @@ module vtnr_coarse_band
 
   localparam int unsigned DEPTH = DEC_BAND_ROWS * LINE_BEATS;
   localparam int unsigned LINE_W = DEC_W + 1;
-  localparam int unsigned POS_W = BAND_W + 1;  // ring position and a wrap bit
+  localparam int unsigned RING_POS_W = BAND_W + 1;  // ring position and a wrap bit
   localparam int unsigned MAX_REQ = 256;
   localparam int unsigned FRAMES = 2;
 
-  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [RING_POS_W-1:0] ring_pos_t;
 
   // one frame of the band
   typedef struct packed {
@@ -96,7 +96,7 @@ module vtnr_coarse_band
   // being loaded, the next one is fetched as soon as the head leaves room.
   band_frame_t [FRAMES-1:0]             frame_r;
   logic        [FRAMES-1:0]             held_r;
-  pos_t        [FRAMES-1:0]             base_r;
+  ring_pos_t   [FRAMES-1:0]             base_r;
   logic        [FRAMES-1:0][LINE_W-1:0] ready_r;
   logic                                 head_r;
   logic                                 push;
@@ -220,8 +220,8 @@ module vtnr_coarse_band
   band_frame_t                   fetch_frame;
   logic         [    LINE_W-1:0] fetch_line_r;
   logic         [    ADDR_W-1:0] fetch_addr_r;
-  pos_t                          fetch_pos_r;
-  pos_t                          low_pos_r;
+  ring_pos_t                     fetch_pos_r;
+  ring_pos_t                     low_pos_r;
   logic                          room_r;
   logic                          more_r;
   logic                          last_r;
@@ -299,7 +299,7 @@ module vtnr_coarse_band
       last_r      <= 1'b0;
       committed_r <= 1'b0;
     end else begin
-      room_r      <= POS_W'(fetch_pos_r - low_pos_r) < POS_W'(DEC_BAND_ROWS);
+      room_r      <= RING_POS_W'(fetch_pos_r - low_pos_r) < RING_POS_W'(DEC_BAND_ROWS);
       more_r      <= fetch_line_r < LINE_W'(fetch_frame.height);
       last_r      <= fetch_line_r + 1'b1 == LINE_W'(fetch_frame.height);
       committed_r <= fetch_line_r < commit_lines;
@@ -353,17 +353,17 @@ module vtnr_coarse_band
   // Beat receive
   // ===========================================================================
 
-  logic                  rx_at_r;
-  logic [DEC_BEAT_W-1:0] rx_stride;
-  logic [     DEC_W-1:0] rx_height;
-  logic [    LINE_W-1:0] rx_line_r;
-  pos_t                  rx_pos_r;
-  logic [DEC_BEAT_W-1:0] rx_beat_r;
-  logic                  line_err_r;
-  logic                  line_end;
-  logic                  line_failed;
-  logic                  frame_end;
-  logic [    LINE_W-1:0] rx_lines;
+  logic                       rx_at_r;
+  logic      [DEC_BEAT_W-1:0] rx_stride;
+  logic      [     DEC_W-1:0] rx_height;
+  logic      [    LINE_W-1:0] rx_line_r;
+  ring_pos_t                  rx_pos_r;
+  logic      [DEC_BEAT_W-1:0] rx_beat_r;
+  logic                       line_err_r;
+  logic                       line_end;
+  logic                       line_failed;
+  logic                       frame_end;
+  logic      [    LINE_W-1:0] rx_lines;
 
   assign rx_stride   = frame_r[rx_at_r].stride;
   assign rx_height   = frame_r[rx_at_r].height;
@@ -381,7 +381,7 @@ module vtnr_coarse_band
       line_err_r <= 1'b0;
     end else if (i_rd_valid) begin
       rx_beat_r  <= line_end ? '0 : rx_beat_r + 1'b1;
-      rx_pos_r   <= rx_pos_r + POS_W'(line_end);
+      rx_pos_r   <= rx_pos_r + RING_POS_W'(line_end);
       line_err_r <= line_failed && !line_end;
       if (frame_end) begin
         rx_at_r   <= !rx_at_r;
@@ -408,9 +408,9 @@ module vtnr_coarse_band
       if (i_stop) begin
         held_r[head_r] <= 1'b0;
         head_r         <= !head_r;
-        low_pos_r      <= base_r[head_r] + POS_W'(frame_r[head_r].height);
+        low_pos_r      <= base_r[head_r] + RING_POS_W'(frame_r[head_r].height);
       end else if (i_low_valid) begin
-        low_pos_r <= base_r[head_r] + POS_W'(i_low_line);
+        low_pos_r <= base_r[head_r] + RING_POS_W'(i_low_line);
       end
     end
   end
@@ -498,8 +498,8 @@ module vtnr_coarse_band
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [        POS_W-1:0]            held_lines;
-  logic [        POS_W-1:0]            rx_lead;
+  logic [   RING_POS_W-1:0]            held_lines;
+  logic [   RING_POS_W-1:0]            rx_lead;
   logic [DEC_BAND_ROWS-1:0][CTX_W-1:0] line_ctx_r;
 
   // context each ring line was fetched for
@@ -529,10 +529,10 @@ module vtnr_coarse_band
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid |-> (o_rd_req.beats != '0) && (o_rd_req.beats <= REQ_BEATS_W'(MAX_REQ)));
   a_ring_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_lines <= POS_W'(DEC_BAND_ROWS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_lines <= RING_POS_W'(DEC_BAND_ROWS));
   a_beats_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> held_r[rx_at_r] && (rx_lead != '0) && (rx_lead <= POS_W'(DEC_BAND_ROWS)));
+    i_rd_valid |-> held_r[rx_at_r] && (rx_lead != '0) && (rx_lead <= RING_POS_W'(DEC_BAND_ROWS)));
   a_last_at_line_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_last == line_end);
   a_stop_received :
@@ -552,8 +552,8 @@ module vtnr_coarse_band
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[!head_r] |-> held_r[head_r]);
   a_low_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_low_valid && !i_stop |-> POS_W'(base_r[head_r] + POS_W'(i_low_line) - low_pos_r) <=
-                               POS_W'(DEC_BAND_ROWS));
+    i_low_valid && !i_stop |-> RING_POS_W'(base_r[head_r] + RING_POS_W'(i_low_line) - low_pos_r) <=
+                               RING_POS_W'(DEC_BAND_ROWS));
 `endif
 
 endmodule

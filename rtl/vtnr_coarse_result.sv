@@ -7,25 +7,24 @@ module vtnr_coarse_result
 #(
     parameter  int unsigned OUT_DEPTH   = 8,
     parameter  int unsigned FINE_MARGIN = 3,
-    localparam int unsigned STEP_W      = 4,
-    localparam int unsigned PIXEL_POS_W = DIM_W + 2
+    localparam int unsigned STEP_W      = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // block leaving the search stage
-    input  logic                          i_search_valid,
-    input  logic                          i_search_done,
-    input  desc_t                         i_search_desc,
-    input  logic                          i_search_ref,
-    input  logic                          i_search_lost,
-    input  logic signed [PIXEL_POS_W-1:0] i_search_range,
-    input  logic        [            5:0] i_search_size,
-    input  logic signed [PIXEL_POS_W-1:0] i_search_block_x,
-    input  logic signed [PIXEL_POS_W-1:0] i_search_block_y,
-    input  logic signed [     STEP_W-1:0] i_best_x,
-    input  logic signed [     STEP_W-1:0] i_best_y,
-    output logic                          o_move,
+    input  logic                     i_search_valid,
+    input  logic                     i_search_done,
+    input  desc_t                    i_search_desc,
+    input  logic                     i_search_ref,
+    input  logic                     i_search_lost,
+    input  pos_t                     i_search_range,
+    input  logic        [       5:0] i_search_size,
+    input  pos_t                     i_search_block_x,
+    input  pos_t                     i_search_block_y,
+    input  logic signed [STEP_W-1:0] i_best_x,
+    input  logic signed [STEP_W-1:0] i_best_y,
+    output logic                     o_move,
 
     // descriptors to the fine estimator
     output logic  o_desc_valid,
@@ -39,8 +38,6 @@ module vtnr_coarse_result
     input  handle_t     i_post_handle
 );
 
-  typedef logic signed [PIXEL_POS_W-1:0] pixel_pos_t;
-
   // ===========================================================================
   // Result register
   // ===========================================================================
@@ -53,8 +50,8 @@ module vtnr_coarse_result
   logic                      first_block;
   logic        [NUM_CTX-1:0] sticky_r;
   logic                      block_failed;
-  pixel_pos_t                center_x;
-  pixel_pos_t                center_y;
+  pos_t                      center_x;
+  pos_t                      center_y;
   logic                      result_valid_r;
   logic                      result_ref_r;
   logic                      result_posted_r;
@@ -68,8 +65,8 @@ module vtnr_coarse_result
 
   // fine-search centre in full pixels, clamp(4 x coarse, -R, R)
   always_comb begin
-    center_x = pixel_pos_t'(i_best_x) <<< 2;
-    center_y = pixel_pos_t'(i_best_y) <<< 2;
+    center_x = pos_t'(i_best_x) <<< 2;
+    center_y = pos_t'(i_best_y) <<< 2;
     if (center_x > i_search_range) center_x = i_search_range;
     if (center_x < -i_search_range) center_x = -i_search_range;
     if (center_y > i_search_range) center_y = i_search_range;
@@ -110,8 +107,8 @@ module vtnr_coarse_result
       end
       result_ref_r  <= i_search_ref;
       post_r.ctx    <= i_search_desc.ctx;
-      post_r.x0     <= i_search_block_x + center_x - pixel_pos_t'(FINE_MARGIN);
-      post_r.y0     <= i_search_block_y + center_y - pixel_pos_t'(FINE_MARGIN);
+      post_r.x0     <= i_search_block_x + center_x - pos_t'(FINE_MARGIN);
+      post_r.y0     <= i_search_block_y + center_y - pos_t'(FINE_MARGIN);
       post_r.width  <= i_search_size;
       post_r.height <= i_search_size;
     end else if (post_taken) begin

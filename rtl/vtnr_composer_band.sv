@@ -58,10 +58,7 @@ module vtnr_composer_band
   localparam int unsigned INDEX_W = BX_W + BY_W;  // entry index in the frame
   localparam int unsigned MAX_OUTSTANDING = 4;
   localparam int unsigned OUT_W = $clog2(MAX_OUTSTANDING + 1);
-  localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned ENTRY_W = $bits(field_entry_t);
-
-  typedef logic signed [POS_W-1:0] pos_t;
 
   // a read in flight, in DMA order
   typedef struct packed {

@@ -50,11 +50,9 @@ module vtnr_composer_front
   // ===========================================================================
 
   localparam int unsigned REFINED = NUM_REFS - 1;
-  localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned WIDE_W = VEC_W + 3;  // four times a vector component
   localparam int unsigned SUBST_W = VEC_W + 4;  // a coarse component in quarter pixels
 
-  typedef logic signed [POS_W-1:0] pos_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [SUBST_W-1:0] subst_t;
 
@@ -283,7 +281,7 @@ module vtnr_composer_front
   // Block centre
   // ===========================================================================
 
-  function automatic pos_t clamp_pos(input pos_t value, input logic [DIM_W-1:0] size);
+  function automatic pos_t clamp_centre(input pos_t value, input logic [DIM_W-1:0] size);
     if (value < 0) begin
       return '0;
     end else if (value > pos_t'(size) - pos_t'(1)) begin
@@ -301,8 +299,8 @@ module vtnr_composer_front
       centre_x = pos_t'({desc_r.bx, 3'b000}) + pos_t'(4) + (pos_t'(v1_r.x) >>> 2);
       centre_y = pos_t'({desc_r.by, 3'b000}) + pos_t'(4) + (pos_t'(v1_r.y) >>> 2);
     end
-    centre_x = clamp_pos(centre_x, ctx.cfg.width);
-    centre_y = clamp_pos(centre_y, ctx.cfg.height);
+    centre_x = clamp_centre(centre_x, ctx.cfg.width);
+    centre_y = clamp_centre(centre_y, ctx.cfg.height);
   end
 
   always_ff @(posedge i_clk) begin

@@ -61,11 +61,9 @@ module vtnr_composer_load
   // ===========================================================================
 
   localparam int unsigned REFINED = NUM_REFS - 1;
-  localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned WIDE_W = VEC_W + 3;
   localparam int unsigned LINE_W = 5;  // window lines, up to 18
 
-  typedef logic signed [POS_W-1:0] pos_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   typedef enum logic [1:0] {

@@ -44,12 +44,20 @@ module vtnr_composer_refine
   // ===========================================================================
 
   localparam int unsigned REFINED = NUM_REFS - 1;
-  localparam int unsigned TAG_W = 6;  // reference, candidate row and column
   localparam int unsigned ROWS = 9;  // window lines one slice touches
   localparam int unsigned WIDE_W = VEC_W + 3;
   localparam int unsigned L1_W = VEC_W + 1;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
+
+  // candidate tag, row and column are the offsets plus one
+  typedef struct packed {
+    logic [REF_W-1:0] ref_index;
+    logic [1:0]       row;
+    logic [1:0]       column;
+  } cand_tag_t;
+
+  localparam int unsigned TAG_W = $bits(cand_tag_t);
   typedef logic [COMP_WINDOW-1:0][PIXEL_W-1:0] window_line_t;
   typedef logic [MAX_BLOCK-1:0][PIXEL_W-1:0] cur_line_t;
 
@@ -93,7 +101,7 @@ module vtnr_composer_refine
   logic                                                         p1_valid_r;
   logic                                                         p1_first_r;
   logic                                                         p1_last_r;
-  logic         [    TAG_W-1:0]                                 p1_tag_r;
+  cand_tag_t                                                    p1_tag_r;
   logic         [          1:0]                                 p1_fx_r;
   logic         [          1:0]                                 p1_fy_r;
   logic                                                         p1_ox_r;
@@ -105,7 +113,7 @@ module vtnr_composer_refine
   logic                                                         p2_valid_r;
   logic                                                         p2_first_r;
   logic                                                         p2_last_r;
-  logic         [    TAG_W-1:0]                                 p2_tag_r;
+  cand_tag_t                                                    p2_tag_r;
   logic         [          1:0]                                 p2_fx_r;
   logic         [          1:0]                                 p2_fy_r;
   logic         [SAD_UNITS-1:0][  PIXEL_W-1:0]                  p2_cur_r;
@@ -113,7 +121,7 @@ module vtnr_composer_refine
 
   // costs
   logic                                                         sad_valid;
-  logic         [    TAG_W-1:0]                                 sad_tag;
+  cand_tag_t                                                    sad_tag;
   logic         [    SAD_W-1:0]                                 sad;
   logic                                                         cost_valid_r;
   logic         [          1:0]                                 cost_ref_r;
@@ -282,7 +290,7 @@ module vtnr_composer_refine
       line_base = {1'b0, slice_r, 2'b00} + 5'(oy);
       p1_first_r   <= (slice_r == 2'd0);
       p1_last_r    <= last_slice;
-      p1_tag_r     <= {ref_r, row_r, col_r};
+      p1_tag_r     <= '{ref_index: ref_r, row: row_r, column: col_r};
       p1_fx_r      <= 2'(cand_x);
       p1_fy_r      <= 2'(cand_y);
       p1_ox_r      <= ox;
@@ -374,13 +382,13 @@ module vtnr_composer_refine
     if (sad_valid) begin
       pred = i_slot_pred[0];
       for (int index = 1; index < REFINED; index++) begin
-        if (sad_tag[5:4] == 2'(index)) begin
+        if (sad_tag.ref_index == 2'(index)) begin
           pred = i_slot_pred[index];
         end
       end
-      vx = wide_t'(pred.x) + wide_t'(sad_tag[1:0]) - wide_t'(1);
-      vy = wide_t'(pred.y) + wide_t'(sad_tag[3:2]) - wide_t'(1);
-      cost_ref_r   <= sad_tag[5:4];
+      vx = wide_t'(pred.x) + wide_t'(sad_tag.column) - wide_t'(1);
+      vy = wide_t'(pred.y) + wide_t'(sad_tag.row) - wide_t'(1);
+      cost_ref_r   <= sad_tag.ref_index;
       cost_vec_r.x <= VEC_W'(vx);
       cost_vec_r.y <= VEC_W'(vy);
       cost_l1_r    <= L1_W'(vx < 0 ? -vx : vx) + L1_W'(vy < 0 ? -vy : vy);

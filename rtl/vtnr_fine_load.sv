@@ -45,13 +45,10 @@ module vtnr_fine_load
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned ROW_W = $clog2(MAX_BLOCK);
   localparam int unsigned COUNT_W = ROW_W + 1;
   localparam int unsigned READS_W = $clog2(2 * WIN_SIDE + 1);
   localparam int unsigned ABS_SUM_W = PIXEL_W + $clog2(MAX_BLOCK);
-
-  typedef logic signed [POS_W-1:0] pos_t;
 
   // ===========================================================================
   // Block setup

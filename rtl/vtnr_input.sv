@@ -119,7 +119,6 @@ module vtnr_input
   logic        [      ADDR_W-1:0]              dec_addr_r;
   logic        [      ADDR_W-1:0]              dec_addr_next_r;
   logic                                        last_line_r;
-  logic        [   2**SLOT_W-1:0][ PAGE_W-1:0] slot_base_table;
   logic        [   LB_LINE_W-1:0]              block_lines;
 
   // position
@@ -425,18 +424,12 @@ module vtnr_input
     end
   end
 
-  // slots 6 and 7 do not exist and read zero
-  always_comb begin
-    slot_base_table                = '0;
-    slot_base_table[NUM_SLOTS-1:0] = ctx.cfg.slot_base;
-  end
-
   // decimated line address
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_addr_r <= '0;
     end else if (state_r == S_LOAD) begin
-      dec_addr_r <= {slot_base_table[ctx.slot] + PAGE_W'(ctx.geom.dec_offset), PAGE_BITS'(0)};
+      dec_addr_r <= {slot_base_of(ctx.cfg, ctx.slot) + PAGE_W'(ctx.geom.dec_offset), PAGE_BITS'(0)};
     end else if (write_pixel && dec_line_end) begin
       dec_addr_r <= dec_addr_next_r;
     end

@@ -32,6 +32,11 @@ package vtnr_pkg;
   localparam int unsigned BY_W = $clog2(MAX_HEIGHT / 8) + 1;
   localparam int unsigned STRIP_W = $clog2(MAX_STRIPS) + 1;
 
+  // signed pixel positions, reaching past either edge of the frame
+  localparam int unsigned POS_W = DIM_W + 2;
+
+  typedef logic signed [POS_W-1:0] pos_t;
+
   // ===========================================================================
   // Frame storage
   // ===========================================================================
@@ -466,6 +471,18 @@ package vtnr_pkg;
     logic [DIM_W-1:0] pixels;
     pixels = block16 ? DIM_W'(16) : DIM_W'(8);
     return pixels;
+  endfunction
+
+  function automatic logic [DIM_W-1:0] clamp_pos(input pos_t value, input pos_t limit);
+    logic [DIM_W-1:0] clamped;
+    if (value < 0) begin
+      clamped = '0;
+    end else if (value > limit) begin
+      clamped = DIM_W'(limit);
+    end else begin
+      clamped = DIM_W'(value);
+    end
+    return clamped;
   endfunction
 
   function automatic logic [PIXEL_W-1:0] depth_mask(input depth_e depth);

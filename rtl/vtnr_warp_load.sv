@@ -50,11 +50,8 @@ module vtnr_warp_load
     output logic [WORD_W-1:0] o_cur_wdata
 );
 
-  localparam int unsigned POS_W = DIM_W + 2;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned HALF_W = WORD_W / 2;
-
-  typedef logic signed [POS_W-1:0] pos_t;
 
   // ===========================================================================
   // Block geometry

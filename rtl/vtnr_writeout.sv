@@ -69,7 +69,6 @@ module vtnr_writeout
   // The write-out takes only the size and slot of a context.
   ctx_t                           ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      PAGE_W-1:0] slot_base_table  [2**SLOT_W];
   logic        [       DIM_W-1:0] row_top;
   logic        [       DIM_W-1:0] lines_left;
 
@@ -132,15 +131,6 @@ module vtnr_writeout
 
   assign ctx = i_ctx_table[row.ctx];
 
-  // slots 6 and 7 do not exist and read zero
-  for (genvar s = 0; s < 2 ** SLOT_W; s++) begin : g_slot_base
-    if (s < NUM_SLOTS) begin : g_slot
-      assign slot_base_table[s] = ctx.cfg.slot_base[s];
-    end else begin : g_pad
-      assign slot_base_table[s] = '0;
-    end
-  end
-
   assign row_top    = ctx.cfg.block16 ? DIM_W'(row.by) << 4 : DIM_W'(row.by) << 3;
   assign lines_left = ctx.cfg.height - row_top - 1'b1;
   assign block_m1   = block16_r ? LINE_W'(15) : LINE_W'(7);
@@ -151,7 +141,7 @@ module vtnr_writeout
       strips_m1_r  <= ctx.geom.strips - 1'b1;
       strip_step_r <= ADDR_W'({ctx.geom.height_pad, 5'b0});
       slot_r       <= ctx.slot;
-      strip_addr_r <= {slot_base_table[ctx.slot], PAGE_BITS'(0)} + ADDR_W'({row_top, 5'b0});
+      strip_addr_r <= {slot_base_of(ctx.cfg, ctx.slot), PAGE_BITS'(0)} + ADDR_W'({row_top, 5'b0});
       // lines past H-1 of the last row read line H-1
       if (row.frame_last && (lines_left < DIM_W'(ctx.cfg.block16 ? 15 : 7))) begin
         line_max_r <= LINE_W'(lines_left);
