@@ -7,7 +7,7 @@ Villach-TNR RTL Mutants
 
 The mutants measure whether the testbenches notice a wrong line of RTL. Each
 mutant is one line of one unit with one fault, a deliberate test bug that is
-applied to a copy of ``rtl/`` and run against the test of its unit. The design
+applied to a copy of ``rtl/`` and run against the test named in its row. The design
 itself is never changed. Thirty lines are drawn once, 15 in control logic and
 15 in the datapath, and kept in ``dv/mutants/mutants.tsv`` with the test that
 must catch each. A mutant that survives gets a new test or is shown to be
@@ -115,10 +115,10 @@ class     ``control`` or ``data``
 operator  Fault operator of section 2.3
 old       The line as drawn, without indentation
 new       The line with the fault, without indentation
-test      Test that must catch the mutant, fixed at the draw
+test      Test that must catch the mutant
 ========= ===================================================================
 
-The test of a row follows its unit, as shown in the table below.
+The draw gives every row the test of its unit, as shown in the table below.
 
 ================================= ===========================================
 Unit                              Test
@@ -135,6 +135,12 @@ composer                          ``composer_basic8`` (``dv/tests/composer.list`
 every other unit                  ``top_random_s11`` (``dv/tests/top.list``)
 ================================= ===========================================
 
+A row whose mutant survives the test of its unit is given the test of the
+case that its line serves, and the run always takes the test column. Three
+rows hold such a test: m22 (scene-cut decision recorded) runs
+``seq_scene_cut``, m25 (SAD index at the warp) runs ``top_scene_cut`` and m37
+(last row of a 16x16 block) runs ``fine_budget_b16``.
+
 4 Running
 =========
 
@@ -147,9 +153,12 @@ is never counted as kills. For each mutant ``rtl/`` is copied to
 ``build/mutants/<id>/rtl`` beside links to the other folders of the
 repository, so the file lists are read unchanged. The old text is checked on
 its line, the line is replaced, and the testbench is built by Verilator with
-the flags of ``dv/scripts/run_tests.py``. The mutants run in parallel, one per
-core, and those of the slowest testbench are started first. A run is stopped
-after ten times the baseline time, and never less than 60 s.
+the flags of ``dv/scripts/run_tests.py``. Every build, the baseline included,
+compiles the simulator's C++ without optimization (``OPT_FAST=-O0``), which
+makes a build about three times faster and a run three to four times slower.
+The mutants run in parallel, one per core, and those of the slowest testbench
+are started first. A run is stopped after ten times the baseline time, and
+never less than 60 s.
 
 Every build writes one object file per generated C++ file
 (``--output-groups 0``) through the compiler cache ``ccache``, which is kept
@@ -194,18 +203,22 @@ not build by ``run.py --prune``.
 5 Results
 =========
 
-The table below gives the verdict of every row as last run. Every row but
-m47 was run by ``make mutants`` in a run of ``.ci/run`` on a clean clone of
-the build before its last RTL change, which records DMA read bursts from a
-register, and m42, which stood in place of m47, did not build there (an enum
-assigned all ones after the warp was split into two files). m47 was drawn in
-its place and run with ``run.py --only`` on the final RTL, and so were m25,
-m31 and m32 after their lines moved. With the rebuilt tile cache, rows m06,
-m07 and m14 found their unchanged text in the new cache files and were moved
-there, and m01 (a warp line), m09 (a post queue of the old cache) and m41 (a
-coarse line since split out) were gone and were replaced by m42, m43 and m44.
-The statistics unit joined with m45 and m46. The waiver of m09 left with its
-row, so no row is waived.
+The table below gives the verdicts of the previous full run of ``make
+mutants``, made by ``.ci/run`` on a clean clone, and not of the RTL as it now
+stands. In that run m42 did not build (an enum assigned all ones after the
+warp was split into two files), so m47 was drawn in its place and run with
+``run.py --only``, as were m25, m31 and m32 after their lines moved. Before
+that run the rebuilt tile cache had moved m06, m07 and m14 to their text in
+the new cache files, m01 (a warp line), m09 (a post queue of the old cache)
+and m41 (a coarse line since split out) were replaced by m42, m43 and m44,
+and the statistics unit joined with m45 and m46. The waiver of m09 left with
+its row, so no row is waived.
+
+The RTL has changed since that run, and 13 rows (m02, m13, m16, m24, m25,
+m27, m34, m35, m37, m38, m39, m44 and m47) were moved to the lines their text
+now stands on. Their faults are unchanged, but they have not been run on the
+present RTL. The next run of ``make mutants`` on this RTL replaces this
+section.
 
 === ============ ======= =========== ================== ========
 Id  Unit         Class   Operator    Test               Verdict

@@ -225,32 +225,69 @@ smallest ratio of the three regions is the figure.
 6 Cover Points
 ==============
 
-The table below lists the scenario cover points with the tests meant to reach
-them. They are counted as covergroup bins by ``make coverage``, which fails
-when a bin has no hit, and ``doc/coverage.rst`` gives the covergroups. Line
-and branch coverage are measured by the same target.
+Cover points are measured by bins or by goals. A bin belongs to a covergroup of the
+top-level testbench (``dv/tb/vtnr_coverage.svh``, sampled by
+``dv/tb/tb_coverage.svh``) or of the tile cache testbench, and
+``doc/coverage.rst`` gives these covergroups. A goal is a count that the
+sequencer testbench requires before it passes a test, and a test that misses
+its goal fails. The other testbenches hold no covergroup.
 
-====================================== ====================================
-Cover point                            Reached by
-====================================== ====================================
-Both block sizes                       ``top_tput_*``, ``top_random_*``
-Depths 8, 10, 12 and 16                ``top_random_*``
-History depths 1 to 5                  ``top_random_*``, ``seq_history``
-Every malformed shape                  ``top_malformed_*``
-Extra lines after a frame              ``top_malformed_extra_lines``
-Odd block count at 8x8                 ``top_width_8mod16``
-Read error on a reference in mid-frame ``top_read_error_*``
-Write error on a history slot          ``top_write_error_*``
-Size change with reads in flight       ``top_size_change``
-Flush command with reads in flight     ``top_flush``
-Slot base change and its drain         ``seq_flush``
-Start of frame waiting for a free slot ``top_slow_write``, ``seq_slow_ack``
-All four contexts in use               ``seq_ctx_busy``
-Output held low for longer than a row  ``top_sink_hold``
-Write channel held low for a block row ``top_aw_hold``, ``top_w_hold``
-32 reads and 16 writes outstanding     ``dma_random_*``
-Refill waiting for an uncommitted row  ``cache_random_*``
-====================================== ====================================
+The table below lists the scenario cover points with the tests meant to reach
+them and what measures each. Bins named without their covergroup are in
+``cg_config``.
+
+====================================== ==================================== ================================================
+Cover point                            Reached by                           Measured by
+====================================== ==================================== ================================================
+Both block sizes                       ``top_random_*``                     Bins ``block8``, ``block16``
+Depths 8, 10, 12 and 16                ``top_random_*``                     Bins ``depth8`` to ``depth16``
+History depths 1 to 5                  ``top_random_*``, ``seq_history``    Bins ``history1`` to ``history5``, and a goal
+                                                                            of a frame with each reference count 0 to 4
+Every malformed shape                  ``top_malformed_*``                  The seven bins of ``cg_shape``
+Extra lines after a frame              ``top_malformed_extra_lines``        Bin ``extra_lines`` of ``cg_shape``
+Odd block count at 8x8                 ``top_width_8mod16``                 Bin of ``cp_size_8mod16_b8``
+Read error on a reference in mid-frame ``top_read_error_*``                 Bins of ``cg_read_error``, each read source
+                                                                            crossed with SLVERR and DECERR
+Write error on a history slot          ``top_write_error_*``                Bins of ``cg_write_error``, each region and
+                                                                            each response
+Size change with reads in flight       ``top_size_change``                  Bin ``size`` of ``cg_flush``
+Flush command with reads in flight     ``top_flush``                        Bin ``command`` of ``cg_flush``
+Slot base change and its drain         ``seq_flush``                        Goals of a flush on a base change and of a
+                                                                            start of frame held for the drain
+Start of frame waiting for a free slot ``top_slow_write``, ``seq_slow_ack`` Bin ``slot_not_free`` of ``cg_hold``
+All four contexts in use               ``seq_ctx_busy``                     Goal of four starts of frame held on a busy
+                                                                            context
+Output held low for longer than a row  ``top_sink_hold``                    Not measured
+Write channel held low for a block row ``top_aw_hold``, ``top_w_hold``      Not measured
+32 reads and 16 writes outstanding     ``dma_random_*``                     Not measured
+Refill waiting for an uncommitted row  ``cache_random_*``                   Bin ``waited`` of ``cg_refill``
+====================================== ==================================== ================================================
+
+Some points are measured only in part. The read error bins are sampled on
+any error response, wherever it falls in the frame, and the size and command
+bins of ``cg_flush`` count the flush without the reads in flight.
+``top_size_change`` and ``top_flush`` wait up to 5000 cycles for a read to be
+outstanding before the change, log the number, and go on without one if none
+is. The goals of ``seq_slow_ack`` are four starts of frame held on a busy
+context and eight frames with four references, so only ``top_slow_write``
+measures the wait for a slot.
+
+Three points are set up by the stimulus and not measured. ``top_sink_hold``
+holds the output's TREADY low for 20000 and then 40000 cycles, and
+``top_aw_hold`` and ``top_w_hold`` hold AWREADY or WREADY low for
+3 x B x W + 2000 cycles in frame 2. The DMA testbench prints the largest
+numbers of reads and writes outstanding and fails only when they exceed 32
+and 16, so reaching those numbers is not checked.
+
+``make coverage`` runs every listed test except the throughput runs
+(``top_tput_*``), which ``COVERAGE_FILTER`` in ``dv/coverage/coverage.mk``
+leaves out. It fails when a bin has no hit, unless the bin is listed with its
+reason in ``dv/coverage/unhit_bins.txt``. A listed bin is reported and does
+not fail the run, a listed bin that is hit is reported so that its line can
+be removed, and a line that names no bin fails the run. The file lists no
+bin at present. A missed goal fails its test, and so fails ``make test`` and
+``make coverage``, unless the test is named in ``dv/tests/known_issues.txt``.
+Line and branch coverage are measured by the same target.
 
 7 Known Issues
 ==============
@@ -280,3 +317,7 @@ weaknesses of the motion tests.
    phantom or of the exclusion rule shows as a test failure.
 5. Each throughput and conflict test runs one seed and one motion pattern, and
    the conflict tests measure one frame period each.
+6. Five cover points of section 6 are reached by stimulus alone or measured
+   in part, and no test fails when they are missed: the long holds of the
+   output and of the write channels, 32 reads and 16 writes outstanding, and
+   the reads in flight at a size change and at a flush command.
