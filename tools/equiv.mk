@@ -44,13 +44,22 @@ EQ_CELL_LIBS    = asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_INVBUF_RVT_
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
 # EQ_NETLIST names a netlist that keeps the units, such as the routed one of
-# make pnr PNR_UNITS=1, to be proved in place of a new synthesis.
+# make pnr PNR_UNITS=1, to be proved in place of a new synthesis. Its
+# top-level nets that lost their driver and feed only unit input bits that no
+# cell reads are first connected again as in EQ_LAID_OUT, the netlist that was
+# laid out (tools/equiv_unread.py).
 EQ_NETLIST      ?=
-EQ_PROVED       = $(if $(EQ_NETLIST),$(abspath $(EQ_NETLIST)),$(EQ_SYN_OUT)/vtnr_top.v)
+EQ_LAID_OUT     ?= $(EQ_SYN_OUT)/vtnr_top.v
+EQ_RESTORED     = $(abspath $(EQ_DIR))/routed_restored.v
+EQ_PROVED       = $(if $(EQ_NETLIST),$(EQ_RESTORED),$(EQ_SYN_OUT)/vtnr_top.v)
 
 define EQ_GIVEN_CMD
 @test -s $(EQ_NETLIST) || { echo "eqcheck: FAILED, $(EQ_NETLIST) is missing"; exit 1; }
+	@test -s $(EQ_LAID_OUT) || { echo "eqcheck: FAILED, $(EQ_LAID_OUT), the netlist that was laid out, is missing"; exit 1; }
 	@echo "eqcheck: netlist $(EQ_NETLIST), no synthesis"
+	@mkdir -p $(EQ_DIR)
+	$(PYTHON) tools/equiv_unread.py --routed $(EQ_NETLIST) --laid-out $(EQ_LAID_OUT) --top $(TOP) \
+	  --out $(EQ_RESTORED)
 endef
 
 define EQ_SYNTH_CMD
