@@ -19,7 +19,9 @@ The reduced build limits the frame size, which shrinks only the line buffer
 and the decimator arrays. The estimators, the composer and the caches do not
 scale with the frame, so the reduced netlist is almost as large as the full
 one and is laid out whole. The table below gives the netlist of this RTL
-written by ``make equiv`` on 4 threads.
+written by ``make equiv`` on 2 threads. It is the same file, byte for byte,
+as the netlist of the RTL before its last type changes, which is the one laid
+out in section 2.
 
 =================================== ==============
 Figure                              Value
@@ -28,7 +30,7 @@ Cells                               850,502
 Registers                           185,184
 Area                                194,438.8 um2
 Estimated worst slack               +297 ps
-Wall time                           233 s
+Wall time                           281 s
 Measured by                         ``make equiv``
 =================================== ==============
 
@@ -52,8 +54,16 @@ floorplan removes logic whose outputs nobody reads, which across a unit
 border would take the driver of an output bit that the next unit ignores, so
 the driver of every unit port bit is held until the floorplan ends. Drivers
 of constant bits and of bits that no logic outside the unit reads stay held
-to the end, because repair otherwise disconnects such a port. The files of the
-layout are listed in the table below.
+to the end, because repair otherwise disconnects such a port.
+
+A repair that copies the driver of a unit output, or splits the loads of its
+net, places the new cell inside the driver's unit and, having no new port,
+leaves the loads on the old side without a driver at the top level. The
+placer therefore keeps none of its timing repairs (``GPL_KEEP_OVERFLOW`` of
+0) and timing repair copies no gate (``SKIP_GATE_CLONING``). Splits by the
+repair of slew and capacitance still happen. In the fourth run of section 2.2
+the only loads that they dropped were unit input bits that no cell reads,
+which hold no place on a routed net (section 3.3). The files of the layout are listed in the table below.
 
 ========================= ===================================================
 File                      Content
@@ -92,6 +102,8 @@ Pin exclusion                    edge segments facing a macro closer than
                                  widened by 5 um, and 25 um in the flat
                                  layout
 Repair margins                   20 ps setup, 5 ps hold
+Placer repairs kept              none
+Gate copies in timing repair     none
 Macros                           the macros of ``doc/synthesis.rst`` 3.1,
                                  from the platform's LEF and Liberty, without
                                  ``fakeregfile_128x64``
@@ -120,60 +132,66 @@ stopped can be continued from its last finished stage with
 2.2 Results
 -----------
 
-Three runs of ``make pnr`` were made on the netlist of section 1, the first
-two on 4 cores and the third on 8. In the first, the drivers of constant port
-bits were released after the floorplan like the others, and repair removed one
-of them (bit 260 of the decimator's current-line output, which no unit reads),
-so three modules of its routed netlist could not be proved (section 3.3). The
-second run keeps those drivers, but released those of bits that no logic
-outside their unit reads, and one such bit lost its connection (section 3.3).
-The third run holds both kinds. The table below gives the figures of the last
-two, read by ``layout/pnr_summary.py`` from the flow's final metrics and
-reports, with the timing taken from extracted parasitics. The target of every
-slack is 0 ps or more and the target of the router violations is 0.
+Four runs of ``make pnr`` were made on the netlist of section 1, the first
+two on 4 cores, the third on 8 and the fourth on 6. In the first, the drivers
+of constant port bits were released after the floorplan like the others, and
+repair removed one of them (bit 260 of the decimator's current-line output,
+which no unit reads). The second run keeps those drivers, but released those
+of bits that no logic outside their unit reads, and one such bit lost its
+connection. The third run holds both kinds, and one net of its routed
+netlist still had loads and no driver. A repeat of the third run, stopped
+after placement, showed why: the placer kept its timing repairs and copied the
+drivers of six bits of the context table inside the sequencer, which left
+loads of each without a driver at the top level. The fourth run keeps no
+placer repair and copies no gate (section 2.1), and its routed netlist is
+proved (section 3.3). The table below gives the figures of the last two, read
+by ``layout/pnr_summary.py`` from the flow's final metrics and reports, with
+the timing taken from extracted parasitics. The target of every slack is
+0 ps or more and the target of the router violations is 0.
 
 ======================================== ================ ================
-Figure                                   Third run        Second run
+Figure                                   Fourth run       Third run
 ======================================== ================ ================
 Die area                                 518,854 um2      518,854 um2
 Core area                                490,041 um2      490,041 um2
-Cell area                                206,521 um2      206,319 um2
+Cell area                                206,057 um2      206,521 um2
 Macro area                               74,623 um2       74,623 um2
-Utilisation of the core                  42.1%            42.1%
+Utilisation of the core                  42.0%            42.1%
 Macros                                   120              120
-Hold buffers, clock tree stage           2,770            2,326
-Hold buffers, global route stage         6,437            6,225
-Setup worst slack, WC                    +149.6 ps        +175.8 ps
-Setup worst slack, BC                    +361.6 ps        +364.6 ps
-Hold worst slack, WC                     +33.2 ps         +35.4 ps
-Hold worst slack, BC                     +13.1 ps         +9.8 ps
+Hold buffers, clock tree stage           1,936            2,770
+Hold buffers, global route stage         5,612            6,437
+Setup worst slack, WC                    +150.2 ps        +149.6 ps
+Setup worst slack, BC                    +371.3 ps        +361.6 ps
+Hold worst slack, WC                     +46.7 ps         +33.2 ps
+Hold worst slack, BC                     +13.8 ps         +13.1 ps
 Setup and hold violations                0                0
 Router violations                        0                0
 Antenna violations                       0                0
-Wall time                                1,744 s          2,708 s
+Wall time                                3,405 s          1,744 s
 Measured by                              ``make pnr``     ``make pnr``
 ======================================== ================ ================
 
-After the clock tree the setup slack was -141.7 ps in the first run and
--3.9 ps in the second, on the APB read path from ``i_apb_psel`` to
-``o_apb_prdata``, and timing repair at global route made it positive.
+After the clock tree the setup slack was -143.6 ps in the fourth run, on the
+output TVALID, and timing repair at global route made it positive
+(+68.4 ps before extraction). The machine ran other jobs during the fourth
+run, so its wall time is longer than that of an idle machine.
 
 2.3 Worst Paths
 ---------------
 
 The table below gives the worst path of each check and corner, from the
-final reports (``6_setup_WC.rpt`` and the three others) of the third run.
+final reports (``6_setup_WC.rpt`` and the three others) of the fourth run.
 
-===== ====== ========== =============================== =============================================================================================
-Check Corner Slack      Start point                     End point
-===== ====== ========== =============================== =============================================================================================
-setup WC     +149.58 ps ``i_apb_penable``               ``o_apb_prdata[22]``
-setup BC     +361.59 ps ``i_rst_n``                     ``o_m_axis_tvalid``
-hold  WC     +33.25 ps  ``u_composer/u_band/req_r[50]`` ``u_dma/u_rd.g_split[5].u_split.addr_r[15]``
-hold  BC     +13.10 ps  ``u_cache/rd_data_r[83]``       ``u_cache/g_ref[0].u_ref_cache.g_bank[0].u_bank.g_macro.g_row[1].g_col[0].g_256x256.u_macro``
-===== ====== ========== =============================== =============================================================================================
+===== ====== ========== ================================ ======================================================================================
+Check Corner Slack      Start point                      End point
+===== ====== ========== ================================ ======================================================================================
+setup WC     +150.17 ps ``i_apb_psel``                   ``o_apb_prdata[26]``
+setup BC     +371.31 ps ``i_rst_n``                      ``o_m_axis_tvalid``
+hold  WC     +46.73 ps  ``u_fine/u_search.arr_tag_r[9]`` ``u_fine/u_search.u_array/ctl_r[0][9]``
+hold  BC     +13.85 ps  ``u_linebuf/ram_req_r[39]``      ``u_linebuf/u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro``
+===== ====== ========== ================================ ======================================================================================
 
-The worst setup paths are port-to-port paths. At WC the APB enable runs
+The worst setup paths are port-to-port paths. At WC the APB select runs
 through the register read multiplexer to the read data, which the
 specification makes valid in the access phase without a wait state. At BC
 the reset runs to the output TVALID, which must be low in the cycle in which
@@ -257,7 +275,18 @@ Two netlists are proved: the one that ``make equiv`` writes
 (``syn/reduced_units/vtnr_top.v`` in the build folder) and the routed one
 that ``make pnr`` writes from it (``6_final.v`` of the flow's results), given
 as ``EQ_NETLIST``. The checker refuses a path through a symbolic link, so the
-routed netlist is copied into a folder of its own first. The flat netlist of
+routed netlist is copied into a folder of its own first.
+
+The routed netlist can hold top-level nets with loads and no driver, where a
+repair split the loads of a unit output (section 2.1). Before the routed
+netlist is proved, ``tools/equiv_unread.py`` connects each such net to the
+net that now carries the unit output, or top-level input, that drove it in
+the netlist that was laid out (``EQ_LAID_OUT``, by default the one of
+``make equiv`` in the same build folder). It does so only where every load of
+the net is a unit input bit that no cell of its unit reads, directly or
+through a child module, and fails the target for any other net without a
+driver. No cell sees a changed value, and no wire of the layout changes,
+because these pins have no cell behind them. Every restored net is printed. The flat netlist of
 ``make synth-reduced`` is not laid out by default and is not proved. The
 kept borders give the units netlist about 7% more cells and 4% more area than
 the flat one, because registers and logic that are equal on both sides of a
@@ -267,66 +296,67 @@ border are no longer shared.
 -----------
 
 The table below gives the result of each module of the synthesized netlist of
-section 1 and of the routed netlist of the third layout run, with the units
+section 1 and of the routed netlist of the fourth layout run, with the units
 split as in section 3.1. Both were proved from a copy of this RTL, each module
-against the same reference. The jobs ran two to four at a time, each on one
-thread with a budget of 4,800 s and 3 GB. The two SAD arrays ran with hints,
-whose synthesis took 9 s to 12 s per array and is left out of the wall times.
-The machine ran other jobs at the same time, so the wall times vary with its
-load.
+against the same reference. The synthesized netlist ran one job at a time and
+the routed one two, each job on one thread with a budget of 4,800 s and 3 GB
+(``EQ_JOBS``, ``EQ_RSS_GB``). The two SAD arrays ran with hints, whose
+synthesis is left out of the wall times. The machine ran other jobs at the
+same time, so the wall times vary with its load.
 
 ============================== ======= =========== ===== ============ ========== =====
 Module                         Cells   Synthesized Time  Routed cells Routed     Time
 ============================== ======= =========== ===== ============ ========== =====
-``vtnr_cache``                 209,972 equivalent  385 s 229,923      equivalent 149 s
-``vtnr_composer_refine``       194,846 equivalent  405 s 209,840      equivalent 251 s
-``vtnr_fine``                  111,430 equivalent  122 s 121,685      equivalent 83 s
-``vtnr_coarse``                48,825  equivalent  62 s  54,295       equivalent 57 s
-``vtnr_sad_array`` (fine)      42,752  equivalent  110 s 45,224       equivalent 75 s
-``vtnr_sad_array`` (refine)    42,609  equivalent  105 s 45,298       equivalent 80 s
-``vtnr_warp``                  30,899  equivalent  60 s  39,779       equivalent 42 s
-``vtnr_input_dec``             22,912  equivalent  20 s  24,579       equivalent 11 s
-``vtnr_input_bsum``            17,714  equivalent  18 s  18,666       equivalent 13 s
-``vtnr_dma``                   17,265  equivalent  26 s  19,843       equivalent 14 s
-``vtnr_filter``                15,287  equivalent  12 s  16,790       equivalent 8 s
-``vtnr_seq``                   13,817  equivalent  16 s  15,112       equivalent 11 s
-``vtnr_composer``              9,990   equivalent  11 s  14,088       equivalent 7 s
-``vtnr_field_join``            9,873   equivalent  6 s   10,602       equivalent 5 s
-``vtnr_stats``                 9,093   equivalent  19 s  9,426        equivalent 10 s
-``vtnr_confidence``            8,978   equivalent  8 s   9,875        equivalent 4 s
-``vtnr_input``                 7,882   equivalent  81 s  8,702        equivalent 37 s
-``vtnr_writeout``              6,304   equivalent  19 s  7,361        equivalent 13 s
-``vtnr_field_writer``          6,296   equivalent  10 s  7,187        equivalent 4 s
-``vtnr_composer_load``         6,009   equivalent  5 s   6,477        equivalent 2 s
-``vtnr_emitter``               5,579   equivalent  7 s   5,976        equivalent 4 s
-``vtnr_composer_front``        4,694   equivalent  7 s   5,505        equivalent 4 s
-``vtnr_linebuf``               3,104   equivalent  9 s   4,304        equivalent 4 s
-``vtnr_composer_band``         2,927   equivalent  3 s   4,048        equivalent 2 s
-``vtnr_regs``                  1,310   equivalent  2 s   1,568        equivalent 2 s
-``vtnr_input_slice``           142     equivalent  2 s   177          equivalent 1 s
-``vtnr_top``                   19      equivalent  3 s   7,837        refused    1 s
+``vtnr_cache``                 209,972 equivalent  261 s 228,729      equivalent 150 s
+``vtnr_composer_refine``       194,846 equivalent  300 s 207,553      equivalent 270 s
+``vtnr_fine``                  111,430 equivalent  78 s  124,158      equivalent 80 s
+``vtnr_coarse``                48,825  equivalent  53 s  54,567       equivalent 52 s
+``vtnr_sad_array`` (fine)      42,752  equivalent  83 s  45,112       equivalent 92 s
+``vtnr_sad_array`` (refine)    42,609  equivalent  86 s  45,243       equivalent 88 s
+``vtnr_warp``                  30,899  equivalent  49 s  39,504       equivalent 55 s
+``vtnr_input_dec``             22,912  equivalent  14 s  24,328       equivalent 16 s
+``vtnr_input_bsum``            17,714  equivalent  14 s  18,537       equivalent 20 s
+``vtnr_dma``                   17,265  equivalent  20 s  19,150       equivalent 18 s
+``vtnr_filter``                15,287  equivalent  9 s   16,470       equivalent 9 s
+``vtnr_seq``                   13,817  equivalent  13 s  14,614       equivalent 14 s
+``vtnr_composer``              9,990   equivalent  10 s  13,825       equivalent 11 s
+``vtnr_field_join``            9,873   equivalent  6 s   10,472       equivalent 7 s
+``vtnr_stats``                 9,093   equivalent  10 s  9,363        equivalent 13 s
+``vtnr_confidence``            8,978   equivalent  7 s   9,662        equivalent 9 s
+``vtnr_input``                 7,882   equivalent  53 s  8,602        equivalent 49 s
+``vtnr_writeout``              6,304   equivalent  13 s  7,256        equivalent 18 s
+``vtnr_field_writer``          6,296   equivalent  6 s   7,095        equivalent 5 s
+``vtnr_composer_load``         6,009   equivalent  3 s   6,510        equivalent 4 s
+``vtnr_emitter``               5,579   equivalent  4 s   5,877        equivalent 5 s
+``vtnr_composer_front``        4,694   equivalent  5 s   4,923        equivalent 5 s
+``vtnr_linebuf``               3,104   equivalent  6 s   4,251        equivalent 7 s
+``vtnr_composer_band``         2,927   equivalent  2 s   3,900        equivalent 3 s
+``vtnr_regs``                  1,310   equivalent  2 s   1,536        equivalent 1 s
+``vtnr_input_slice``           142     equivalent  1 s   185          equivalent 2 s
+``vtnr_top``                   19      equivalent  2 s   6,951        equivalent 2 s
 ============================== ======= =========== ===== ============ ========== =====
 
-Every module of the synthesized netlist is proved, so ``make equiv`` passes
-on this RTL, in about 17 minutes with its synthesis. In the routed netlist of
-the third run 26 of the 27 modules are proved. The checker refused
-``vtnr_top``, because a net of ``vtnr_top`` that feeds inputs of
-``vtnr_cache``, ``vtnr_composer``, ``vtnr_emitter`` and ``vtnr_field_writer``
-has no driver there. Its cause has not been examined. The routed netlist is
-therefore not proved as a whole.
+Every module of both netlists is proved, so ``make equiv`` passes on this
+RTL, in 24 minutes with its synthesis, and so does
+``make equiv EQ_NETLIST=...`` on the routed netlist, in 11 minutes. Before the
+proof of the routed netlist, 24 top-level nets without a driver were
+connected again (section 3.2). Four carry bits 50, 54, 55 and 63 of the DMA's
+read data, which the composer does not read, and twenty carry bits of the
+context table, each of which four to nine units do not read. Every one was
+driven by the sequencer's or the DMA's output in the netlist that was laid
+out.
 
-In the routed netlist of the second run 25 of the 27 modules were proved. The
-checker refused ``vtnr_seq`` and ``vtnr_top``, because the output
+The three earlier runs were refused for ``vtnr_top``, and two of them for
+units as well. In the first, bit 260 of the decimator's current-line output
+had lost its tie and buffer, so ``vtnr_input_dec``, ``vtnr_input`` and
+``vtnr_top`` were refused (24 of 27 proved). In the second, the output
 ``o_commit_refused`` of ``vtnr_seq`` had no driver. Its only reader outside
 the unit is an assertion of ``vtnr_regs``, which synthesis leaves out, and
 after its driver was released at the end of the floorplan, repair
-disconnected the port. The third run holds such drivers.
-
-In the routed netlist of the first layout run 24 of the 27 modules were
-proved. The checker refused ``vtnr_input_dec``, ``vtnr_input`` and
-``vtnr_top``, because bit 260 of the decimator's current-line output had lost
-its tie and buffer, so the port had no driver. No unit reads that bit. The
-second run holds the drivers of constant bits through layout (section 2.1).
+disconnected the port (25 of 27). In the third, a net that feeds four units
+had no driver (26 of 27), and the repeat of that run described in section 2.2
+traced such nets to the placer's copies of context-table drivers. The drivers of section 2.1 that stay held, and the settings that
+keep the placer's repairs and gate copies out, come from these runs.
 
 4 Gate-Level Tests
 ==================
@@ -377,15 +407,19 @@ wall times are longer than those of an idle machine.
 
 The list below gives the open issues and limits of these targets.
 
-* The routed netlist is proved for 26 of its 27 modules (section 3.3).
-  ``vtnr_top`` is refused for a net that feeds four units and has no driver
-  in the routed netlist.
+* The routed netlist is proved with 24 top-level connections to unit input
+  bits that no cell reads restored first (sections 3.2 and 3.3). The router
+  writes these nets without a driver, and the proof covers the netlist with
+  them connected as in the netlist that was laid out.
+* The placer keeps none of its timing repairs and timing repair copies no
+  gate (section 2.1), which gives up some of the timing that these repairs
+  could win.
 * The layout is of the reduced build. The full build (414 macros) has not
   been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
 * The worst setup paths are combinational paths between ports, the APB read
   data from the select and enable inputs. They depend on where the pins are
-  placed, and after the clock tree they missed by 141.7 ps in the first run
-  and by 3.9 ps in the second before repair at global route.
+  placed. After the clock tree the worst setup path missed by 143.6 ps in the
+  fourth run before repair at global route.
 * The minimum port delays are taken from the clock pin of
   ``u_regs.slverr_r``, which stands for the far side's clock. A port whose
   far flip-flop is clocked earlier than this pin is checked optimistically

@@ -152,7 +152,7 @@ Unbuffered total negative slack    0 ps               0 ps
 Unbuffered failing endpoints       0                  0
 Unbuffered failures at macro pins  0                  0
 Threads                            2                  4
-Wall time                          380 s              631 s
+Wall time                          350 s              631 s
 ================================== ================== ======================
 
 The estimate of the full build names the fine search's array input
