@@ -21,6 +21,11 @@ ROOT = draw.ROOT
 HERE = ROOT / "dv" / "mutants"
 MAX_WAIVED = 2
 
+# Seconds a mutant may run before it counts as a timeout: ten times its
+# test's baseline, and never less than this, so that a mutant that hangs
+# reaches the testbench's cycle watchdog in the unoptimized build.
+RUN_FLOOR = 600
+
 # One object file per generated file, so the compiler cache (OBJCACHE) can
 # reuse every file that a mutant leaves unchanged. The C++ is compiled without
 # optimization: a build then takes a third of the time and a run three to four
@@ -178,7 +183,7 @@ def main():
     order = sorted((r for r in runnable if r["test"] not in failed),
                    key=lambda r: -built[bench_of[r["test"]]][1])
     results |= parallel(args.jobs, {r["id"]: (run_mutant, r, tests[r["test"]], build_dir,
-                                              per_build, max(60, int(10 * base[r["test"]][2])))
+                                              per_build, max(RUN_FLOOR, int(10 * base[r["test"]][2])))
                                     for r in order})
 
     # one line per mutant and the closing count
