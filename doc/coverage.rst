@@ -172,21 +172,20 @@ The rules below decide a bin where the sample is not a plain value.
 5 Results
 =========
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run``
-on a clean copy of the previous build's RTL and tests, with six jobs, before
-the RTL changes and the ``top_sof_*`` tests of this build. Of the 227
-tests, 226 wrote data, all of them taken from the runs of ``make test``. The
-one without data is ``top_motion_accuracy_b8``, which fails as a known issue,
-so its points are not counted.
+The figures below were measured by ``make coverage`` on a clean copy of this
+RTL and tests, after ``make test`` of ``.ci/run`` had run there with eight
+jobs. Of the 241 tests, 240 wrote data, all of them taken from the runs of
+``make test``. The one without data is ``top_motion_accuracy_b8``, which fails
+as a known issue, so its points are not counted.
 
 The table below gives the totals.
 
 =========== ================= ======= ========
 Figure      Points hit        Percent Target
 =========== ================= ======= ========
-Line        2886 / 2942       98.1    90
-Branch      4217 / 4268       98.8    90
-Covergroup  105 / 106 bins    99.1    Every bin
+Line        2902 / 2958       98.1    90
+Branch      4296 / 4346       98.8    90
+Covergroup  106 / 106 bins    100.0   Every bin
 =========== ================= ======= ========
 
 The table below lists the design units below 90%, as the tool reports them.
@@ -194,27 +193,22 @@ The table below lists the design units below 90%, as the tool reports them.
 =============================== ====== =========== =========
 Design unit                     Figure Points hit  Percent
 =============================== ====== =========== =========
-``vtnr_composer_front``         Line   141 / 168   83.9
+``vtnr_composer_front``         Line   147 / 174   84.5
 ``vtnr_fifo`` (W=1f, D=6)       Line   16 / 18     88.9
 ``vtnr_fifo`` (W=1f, D=6)       Branch 29 / 36     80.6
 ``vtnr_fifo`` (W=4, D=1)        Branch 10 / 12     83.3
-``vtnr_cache_post`` (R=3)       Branch 32 / 36     88.9
+``vtnr_cache_post``             Branch 32 / 36     88.9
 ``vtnr_seq_sched``              Branch 19 / 24     79.2
 =============================== ====== =========== =========
 
 The bins include the covergroups of the cache testbench (``cg_post``,
-``cg_read`` and ``cg_refill``), and every one of them was hit. The missed
-points of the units above were not examined. The one bin that no test hit
-was a start of frame with ENABLE set before the first commit. The
-``top_sof_*`` tests added since reach it, as a coverage run of those tests
-alone showed, so ``dv/coverage/unhit_bins.txt`` lists no bin. The figures
-above have not been measured again with them.
+``cg_read`` and ``cg_refill``). Every bin was hit, so
+``dv/coverage/unhit_bins.txt`` lists none. The missed points of the units
+above were not examined.
 
 6 Known Issues
 ==============
 
-* The figures of section 5 predate the ``top_sof_*`` tests and the RTL
-  changes of this build.
 * The slot bin of ``cg_hold`` counts every start of frame held with ENABLE
   high and a committed set once six frames have begun, so a hold for another
   reason in that state is counted as a busy slot.

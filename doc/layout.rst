@@ -385,22 +385,24 @@ error, and the check passes.
 4.2 Results
 -----------
 
-The table below gives the tests run by one call of ``make gate`` on the
-netlist of section 1, the one that was laid out, each on one thread
-(``GATE_TESTS``).
+The table below gives the test run by ``make gate`` with
+``GATE_TESTS=top_motion_read_error_b16`` on the netlist of section 1, the
+one that was laid out, on one thread. The default list of ``GATE_TESTS``
+adds ``top_motion_accuracy_b16`` and ``top_random_s11``, which were not run
+on this netlist. ``top_random_s11`` passed in an earlier run, on the netlist
+of the RTL before its type changes, in 1,174 s.
 
 =============================== ====== ============================ ========= ==========
 Test                            Result Figures                      Edges     Wall time
                                                                     checked
 =============================== ====== ============================ ========= ==========
-``top_motion_read_error_b16``   pass   96x96, read errors in frames 122,929   670 s
+``top_motion_read_error_b16``   pass   96x96, read errors in frames 122,908   630 s
                                        5 to 7, 9 frames
-``top_random_s11``              pass   232x72, 8 frames             210,533   1,174 s
 =============================== ====== ============================ ========= ==========
 
-In both runs the check of section 4.1 found every control output known at
-every edge after reset. The machine ran other jobs at the same time, so the
-wall times are longer than those of an idle machine.
+The check of section 4.1 found every control output known at every edge
+after reset. The machine ran other jobs at the same time, so the wall time is
+longer than that of an idle machine.
 
 5 Known Issues and Limits
 =========================

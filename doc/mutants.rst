@@ -158,7 +158,8 @@ compiles the simulator's C++ without optimization (``OPT_FAST=-O0``), which
 makes a build about three times faster and a run three to four times slower.
 The mutants run in parallel, one per core, and those of the slowest testbench
 are started first. A run is stopped after ten times the baseline time, and
-never less than 60 s.
+never less than 600 s, which leaves a mutant that hangs time to reach the
+testbench's cycle watchdog in the unoptimized build.
 
 Every build writes one object file per generated C++ file
 (``--output-groups 0``) through the compiler cache ``ccache``, which is kept
@@ -203,30 +204,26 @@ not build by ``run.py --prune``.
 5 Results
 =========
 
-The table below gives the verdicts of the previous full run of ``make
-mutants``, made by ``.ci/run`` on a clean clone, and not of the RTL as it now
-stands. In that run m42 did not build (an enum assigned all ones after the
-warp was split into two files), so m47 was drawn in its place and run with
-``run.py --only``, as were m25, m31 and m32 after their lines moved. Before
-that run the rebuilt tile cache had moved m06, m07 and m14 to their text in
-the new cache files, m01 (a warp line), m09 (a post queue of the old cache)
-and m41 (a coarse line since split out) were replaced by m42, m43 and m44,
-and the statistics unit joined with m45 and m46. The waiver of m09 left with
-its row, so no row is waived.
+The table below gives the verdicts of ``make mutants`` in a run of
+``.ci/run`` on a clean clone of this RTL, with eight jobs, on a machine that
+was running layout, equivalence and synthesis jobs at the same time. Of the
+38 rows, 36 were killed. m35 ran out of the 60 s limit of that run before its
+cycle watchdog fired, and was killed by a ``TEST FAILED`` of its test when run
+again with ``run.py --only`` under the 600 s limit of section 4, in 2 minutes.
+m49 survived and is waived as equivalent: it ties the write data of the
+write-out's line-buffer requests high, but those requests are reads, and the
+line buffer's RAM takes write data only with its write enable. Before this
+run the type changes of the RTL moved m06, m14, m31, m32, m35, m37, m38, m39,
+m40 and m44 to their text's new lines, and m07 (a clamp line that moved into
+the package) and m28 (whose text now stands on two lines) were replaced by m48
+and m49.
 
-The RTL has changed since that run, and 13 rows (m02, m13, m16, m24, m25,
-m27, m34, m35, m37, m38, m39, m44 and m47) were moved to the lines their text
-now stands on. Their faults are unchanged, but they have not been run on the
-present RTL. The next run of ``make mutants`` on this RTL replaces this
-section.
-
-=== ============ ======= =========== ================== ========
+=== ============ ======= =========== ================== ===============
 Id  Unit         Class   Operator    Test               Verdict
-=== ============ ======= =========== ================== ========
+=== ============ ======= =========== ================== ===============
 m02 input        control stuck_0     top_random_s11     killed
 m04 filter       control stuck_0     top_random_s11     killed
 m06 cache        control cond_invert cache_random_b8_s1 killed
-m07 cache        control cond_invert cache_random_b8_s1 killed
 m08 filter       control cond_invert top_random_s11     killed
 m10 fifo         control stuck_1     top_random_s11     killed
 m11 median       control index_step  median_seed2       killed
@@ -244,14 +241,13 @@ m24 field_writer data    stuck_1     top_random_s11     killed
 m25 warp         data    index_step  top_scene_cut      killed
 m26 seq          data    stuck_1     seq_random_s31     killed
 m27 field_writer data    stuck_1     top_random_s11     killed
-m28 writeout     data    stuck_1     top_random_s11     killed
 m29 blend        data    const_step  top_random_s11     killed
 m30 confidence   data    stuck_1     top_random_s11     killed
 m31 input        control logic_swap  top_random_s11     killed
 m32 input        control stuck_0     top_random_s11     killed
 m33 fifo         control stuck_0     top_random_s11     killed
 m34 dma          data    stuck_0     dma_random_s1      killed
-m35 coarse       control cond_invert coarse_random_s1   killed
+m35 coarse       control cond_invert coarse_random_s1   killed (rerun)
 m37 fine         control const_step  fine_budget_b16    killed
 m38 fine         data    stuck_0     fine_random_s1     killed
 m39 composer     control stuck_1     composer_basic8    killed
@@ -261,9 +257,11 @@ m44 coarse       data    logic_swap  coarse_random_s1   killed
 m45 stats        control stuck_1     stats_s1           killed
 m46 stats        data    stuck_1     stats_s1           killed
 m47 warp         control cond_invert top_random_s11     killed
-=== ============ ======= =========== ================== ========
+m48 cache        control stuck_0     cache_random_b8_s1 killed
+m49 writeout     data    stuck_1     top_random_s11     waived
+=== ============ ======= =========== ================== ===============
 
-Rows m01, m03, m05, m09, m15, m23, m36, m41 and m42 left the table because
+Rows m01, m03, m05, m07, m09, m15, m23, m28, m36, m41 and m42 left the table because
 their lines were gone or their mutants did not build after design changes,
 and each was replaced by a new row of the same class.
 
@@ -279,6 +277,7 @@ and each was replaced by a new row of the same class.
   with the same response, so the case is never produced. A DMA test with an
   error response on one non-final beat, checked against the burst error
   report, would catch it.
-* No mutant has been checked for equivalence by a formal tool.
-* Stuck faults apply to almost every assignment, so they make up 25 of the
+* No mutant has been checked for equivalence by a formal tool. The waiver
+  of m49 as equivalent rests on reading the write-out and the line buffer.
+* Stuck faults apply to almost every assignment, so they make up 26 of the
   38 rows, and one of them (m20) changes only a reset value.
