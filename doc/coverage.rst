@@ -203,8 +203,22 @@ Design unit                     Figure Points hit  Percent
 
 The bins include the covergroups of the cache testbench (``cg_post``,
 ``cg_read`` and ``cg_refill``). Every bin was hit, so
-``dv/coverage/unhit_bins.txt`` lists none. The missed points of the units
-above were not examined.
+``dv/coverage/unhit_bins.txt`` lists none.
+
+The missed points of the units above were read in the annotated sources of
+the same data. The 27 line points of ``vtnr_composer_front`` are the arms of
+its three clamp functions, each of which ends in ``return``, and the tool
+counts no line point in such an arm. A copy of the unit with the result
+assigned instead counted all of them in the composer tests, although only
+``composer_lost_start`` makes the predictor clamp act. Its one missed branch
+is hit in the composer and top-level benches and missed in the formal-unit
+bench, which holds the reference slot at 0. The four branch points of
+``vtnr_cache_post`` are clamps of the post window that a legal post never
+reaches (at most three strips and four tile rows, which ``a_window_strips``
+and ``a_window_rows`` assert). The misses of ``vtnr_seq_sched`` and of the
+FIFO with W=1f and D=6 are all in the formal-unit bench, which ties the row
+and block-sum inputs low, and both are at 100% in the sequencer and
+top-level benches. No test was added for these points.
 
 6 Known Issues
 ==============
@@ -218,6 +232,14 @@ above were not examined.
   size change.
 * Frame records are taken from the scoreboard's DRAM queue, so a frame closed
   by the end of input after the last clock edge of a test is not sampled.
+* The clamp functions of ``vtnr_composer_front`` end each arm in
+  ``return``, so their lines are counted as missed (section 5). They were
+  not rewritten, because the netlist of this RTL had already been laid out
+  and proved.
+* The cache testbench's hits of the post-window clamps at REF 1 to 3 come
+  from registers that are not reset and are read before the first post, so
+  they change with the random start values and do not show that a legal
+  post reaches them.
 * Code under ``ifndef SYNTHESIS`` is counted, the synthesis view of the RAM
   wrappers is not simulated, and expression and toggle coverage are not
   measured.
