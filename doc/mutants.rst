@@ -205,15 +205,14 @@ not build by ``run.py --prune``.
 =========
 
 The table below gives the verdicts of ``make mutants`` in a run of
-``.ci/run`` on a clean clone of this RTL, with eight jobs, on a machine that
-was running layout, equivalence and synthesis jobs at the same time. Of the
-38 rows, 36 were killed. m35 ran out of the 60 s limit of that run before its
-cycle watchdog fired, and was killed by a ``TEST FAILED`` of its test when run
-again with ``run.py --only`` under the 600 s limit of section 4, in 2 minutes.
-m49 survived and is waived as equivalent: it ties the write data of the
-write-out's line-buffer requests high, but those requests are reads, and the
-line buffer's RAM takes write data only with its write enable. Before this
-run the type changes of the RTL moved m06, m14, m31, m32, m35, m37, m38, m39,
+``.ci/run`` on a clean clone of this RTL, with eight jobs. Of the 38 rows, 37
+were killed. m49 survived and is waived as equivalent: it ties the write data
+of the write-out's line-buffer requests high, but those requests are reads,
+and the line buffer's RAM takes write data only with its write enable. In an
+earlier run on the same RTL, made while layout jobs loaded the machine, m35
+ran out of the 60 s limit that the runner then set before its cycle watchdog
+fired, which led to the 600 s floor of section 4. Before these runs the type
+changes of the RTL moved m06, m14, m31, m32, m35, m37, m38, m39,
 m40 and m44 to their text's new lines, and m07 (a clamp line that moved into
 the package) and m28 (whose text now stands on two lines) were replaced by m48
 and m49.
@@ -247,7 +246,7 @@ m31 input        control logic_swap  top_random_s11     killed
 m32 input        control stuck_0     top_random_s11     killed
 m33 fifo         control stuck_0     top_random_s11     killed
 m34 dma          data    stuck_0     dma_random_s1      killed
-m35 coarse       control cond_invert coarse_random_s1   killed (rerun)
+m35 coarse       control cond_invert coarse_random_s1   killed
 m37 fine         control const_step  fine_budget_b16    killed
 m38 fine         data    stuck_0     fine_random_s1     killed
 m39 composer     control stuck_1     composer_basic8    killed
