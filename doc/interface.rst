@@ -70,7 +70,8 @@ o_m_axis_tlast    out   1     Last pixel of a line
 
 Every frame is sent as exactly width x height pixels in raster order, with
 TUSER on the first pixel and TLAST on the last pixel of every line, whatever
-the shape of the input frame was. Once TVALID is high it stays high, with
+the shape of the input frame was. With the spatial filter enabled the pixels
+are those of section 8.8, and otherwise those of section 8.6. Once TVALID is high it stays high, with
 TDATA, TUSER and TLAST stable, until TREADY is high.
 
 2.4 AXI4 manager
@@ -203,7 +204,7 @@ register is 32 bits wide, and bits not listed read as zero and ignore writes.
 Offset  Name             Access Description
 ======= ================ ====== =============================================
 0x000   ID               RO     0x5654_4E52
-0x004   VERSION          RO     0x0001_0000
+0x004   VERSION          RO     0x0001_0100
 0x008   CTRL             RW     Enable, commit and flush
 0x00C   STATUS           W1C    Event bits
 0x010   IRQ_ENABLE       RW     Interrupt enable per STATUS bit
@@ -214,6 +215,8 @@ Offset  Name             Access Description
 0x024   FORMAT           RW     Depth, block size, search range, history
 0x028   FILTER           RW     Exclusion multiple, cut fraction, penalty
 0x02C   BLEND            RW     Persistence weight
+0x030   SPATIAL          RW     Spatial filter enable and strength
+0x034   SPATIAL_EDGE     RW     Spatial filter edge threshold and gain
 0x040   SLOT0_LO         RW     Slot 0 base, address bits 31:12
 0x044   SLOT0_HI         RW     Slot 0 base, address bits 39:32
 0x048   SLOT1_LO         RW     Slot 1 base, likewise up to slot 5
@@ -230,8 +233,9 @@ The table below gives every field, its reset value and its access.
 ============ ======= ============== ===== ====== ================================
 Register     Bits    Field          Reset Access Meaning
 ============ ======= ============== ===== ====== ================================
-VERSION      15:0    MINOR          0     RO     Minor release, 0 for 1.0
-VERSION      31:16   MAJOR          1     RO     Major release, 1 for 1.0
+VERSION      7:0     PATCH          0     RO     Patch level, 0
+VERSION      15:8    MINOR          1     RO     Minor release, 1 for 1.1
+VERSION      31:16   MAJOR          1     RO     Major release, 1 for 1.1
 CTRL         0       ENABLE         0     RW     Block may start frames
 CTRL         1       COMMIT         0     W1S    Commit request, cleared when taken
 CTRL         2       FLUSH          0     W1S    Flush request, cleared when taken
@@ -264,6 +268,10 @@ FILTER       7:0     EXCL_MULT      48    RW     Exclusion multiple, 4 fraction 
 FILTER       15:8    CUT_FRACTION   128   RW     Scene-cut fraction over 256
 FILTER       23:16   PENALTY        0     RW     Coarse vector penalty
 BLEND        8:0     WEIGHT         256   RW     Persistence weight, 0 to 256
+SPATIAL      0       ENABLE         0     RW     Spatial filter on
+SPATIAL      24:16   STRENGTH       256   RW     Filter strength, 0 to 256
+SPATIAL_EDGE 15:0    THRESHOLD      64    RW     Contrast threshold, sample units
+SPATIAL_EDGE 23:16   GAIN           16    RW     Edge gain, 4 fraction bits
 SLOTn_LO     31:12   BASE_LO        0     RW     Base address bits 31:12
 SLOTn_HI     7:0     BASE_HI        0     RW     Base address bits 39:32
 ============ ======= ============== ===== ====== ================================
@@ -277,7 +285,8 @@ write clears it, the bit stays set.
 4.3 Live and committed sets
 ---------------------------
 
-SIZE, FORMAT, FILTER, BLEND and the slot bases form the live set. Writes to
+SIZE, FORMAT, FILTER, BLEND, SPATIAL, SPATIAL_EDGE and the slot bases form
+the live set. Writes to
 the live set take effect only through a commit. Software may write them at
 any time, and a write never changes a frame that has already started.
 
@@ -334,12 +343,14 @@ A live set passes the check when every condition below holds.
 
 * WIDTH and HEIGHT are each from 64 to 4096 (or the maximum width and height
   of the instance, when smaller).
-* RANGE is from 4 to 16, HISTORY is from 1 to 5 and WEIGHT is at most 256.
+* RANGE is from 4 to 16, HISTORY is from 1 to 5, and WEIGHT and STRENGTH are
+  each at most 256.
 * The six slots do not overlap at the committed size. Slot i covers
   ``[base_i, base_i + slot_size)`` with slot_size from section 7.1, and every
   slot lies below 2^40.
 
-DEPTH, BLOCK16, EXCL_MULT, CUT_FRACTION and PENALTY take every value.
+DEPTH, BLOCK16, EXCL_MULT, CUT_FRACTION, PENALTY, the spatial ENABLE,
+THRESHOLD and GAIN take every value.
 
 6 Frames, Slots and History
 ===========================
@@ -526,8 +537,30 @@ is evaluated with cost ``SAD_d + PENALTY x (|cx - lx| + |cy - ly|)``, where
 (lx, ly) is the coarse vector of the block to the left in the same row and
 (0, 0) for the first block of a row.
 
-Fine search. The centre is ``c = clamp(4 x (cx, cy), -R, R)`` in full pixels
-per component. Round 1 evaluates every full-pixel position ``c + (dx, dy)``,
+Sub-sample offset. The coarse search also keeps the plain decimated SAD
+``S(cx, cy)`` of every candidate, without the penalty. For the winner
+(cx, cy), per axis, let S0 be the winner's plain SAD and S- and S+ those of
+its two neighbours at -1 and +1 decimated pixel on that axis, the other
+component unchanged. The offset o of that axis, in full pixels, is zero
+unless all of the following hold: both neighbours lie in ``[-C, C]`` on that
+axis, ``S0 <= S-``, ``S0 <= S+``, and ``den = S- + S+ - 2 x S0 > 0``. When they
+hold, o is ``2 x (S- - S+) / den`` rounded to the nearest integer with ties
+toward zero. With ``n = |S- - S+|`` this is
+
+============================== ============================
+Condition                      o
+============================== ============================
+``4n <= den``                  0
+``den < 4n <= 3 x den``        ``sign(S- - S+)``
+``4n > 3 x den``               ``2 x sign(S- - S+)``
+============================== ============================
+
+The rule bounds ``n`` by ``den``, so o lies in -2 to 2. The offset is 4 times
+the vertex of the parabola through the three SADs, which lies at
+``(S- - S+) / (2 x den)`` decimated pixels.
+
+Fine search. The centre is ``c = clamp(4 x (cx, cy) + (ox, oy), -R, R)`` in
+full pixels per component. Round 1 evaluates every full-pixel position ``c + (dx, dy)``,
 dx and dy in -2..2, that lies in ``[-R, R]^2``. Round 2 evaluates the winner
 of round 1 and its 8 half-pixel neighbours (steps of 2 quarter pixels), and
 round 3 the winner of round 2 and its 8 quarter-pixel neighbours, each only
@@ -556,7 +589,7 @@ a substitute in place of v1, the first of the following that exists:
 
 1. The v1 of the nearest block to its left in the same row whose v1 was not
    lost.
-2. ``16 x (cx, cy)``, the block's coarse vector in quarter pixels, when the
+2. ``4 x c``, the block's fine-search centre in quarter pixels, when the
    block's band lines did not fail.
 3. Zero.
 
@@ -644,6 +677,59 @@ and not kept. A reference excluded by a failed read is not available
 (section 8.4), so that block is not counted for it. The mean is the sum of v1
 over the counted blocks divided by their number, rounded toward zero, or zero
 when no block counted.
+
+8.8 Spatial filter
+------------------
+
+When the frame's spatial ENABLE is set, every output pixel of section 8.6 is
+smoothed once more, along edges and across uniform regions. Let q be the
+frame of section 8.6 outputs, W x H pixels. For the output pixel (x, y), the
+window holds ``q(clamp(x + i, 0, W-1), clamp(y + j, 0, H-1))`` for i and j from
+-2 to 2, so samples past an edge repeat the edge sample. Below, q(u, v) always
+means that clamped sample.
+
+Four directions d = (dx, dy) are evaluated, in this order: horizontal (1, 0),
+rising diagonal (1, -1), vertical (0, 1) and falling diagonal (1, 1). Along
+direction d the five samples are ``s_d[n] = q(x + n dx, y + n dy)`` for n from
+-2 to 2. The table below gives the quantities of the filter, all computed in
+integers.
+
+=================== ===========================================================
+Quantity            Definition
+=================== ===========================================================
+Activity a_d        ``sum over n = -2..1 of |s_d[n+1] - s_d[n]|``, 18 bits
+Directional mean    ``m_d = (s_d[-2] + 2 s_d[-1] + 2 s_d[0] + 2 s_d[1] + s_d[2]
+                    + 4) >> 3``
+Isotropic mean      ``m_i = (sum over i, j of b_i b_j q(x+i, y+j) + 128) >> 8``
+                    with ``b = (1, 4, 6, 4, 1)`` for offsets -2 to 2
+Direction d*        The d with the least a_d, and among equal activities the
+                    first in the order above
+Contrast c          ``max a_d - min a_d``, 18 bits
+Excess e            ``min(4096, max(0, c - THRESHOLD))``
+Edge weight k       ``min(256, (e x GAIN) >> 4)``
+Shaped value a      ``m_i + floor(((m_d* - m_i) x k + 128) / 256)``
+Output o            ``q(x, y) + floor(((a - q(x, y)) x STRENGTH + 128) / 256)``
+=================== ===========================================================
+
+The divisions by 256 are floors of signed values, which is an arithmetic
+shift right by 8. Saturating the excess at 4,096 changes no result, because k
+already saturates at 256 there for every non-zero GAIN. The output lies
+between the least and the greatest sample of the window, so it needs no
+clipping to the depth. With STRENGTH 0 the output is q(x, y). In a uniform
+region the contrast stays under the threshold, k is 0, and the output moves
+toward the isotropic mean. Across an edge k rises to 256 and the directional
+mean along the edge takes over.
+
+Each frame is filtered with its own ENABLE, STRENGTH, THRESHOLD and GAIN.
+With ENABLE clear the output pixels and their timing at the port are those
+of section 8.6 without the filter. The filter holds two lines and a few
+pipeline stages, and completes the last two lines of a frame on its own,
+without waiting for the next frame. When a frame has the same ENABLE and
+WIDTH as the frame before it, its first pixels enter the filter while the
+earlier frame's last lines are still being completed, and the boundary costs
+no cycle at either port. A frame whose ENABLE or WIDTH differs from that of
+the frame before it enters the filter only once the earlier frame's last
+pixel has been sent.
 
 9 Errors and Special Cases
 ==========================
@@ -750,8 +836,9 @@ Input TREADY is low while the block is in reset, before an accepted commit,
 while a start of frame waits or a TUSER beat is held (section 5.1), and while
 the input cannot write pixels to the line buffer. A pixel, accepted or filled,
 is written only while the line buffer holds a free line for it and while fewer
-than ``L = (15/8) x B x W + 2048`` pixels written and not yet sent are held,
-with B and W of the frame being received. The input holds up to two more
+than ``L = 2 x B x W + 4096`` pixels written and not yet sent at the output
+port are held, with B and W of the frame being received. L is the latency
+target, and at full rate within the target sizes the count stays below it. The input holds up to two more
 accepted beats in a register slice, and TREADY falls once the slice is full.
 For well-formed frames, at most L + 2 accepted pixels are therefore not yet
 sent. Output TREADY low stops the output without loss, and the block holds

@@ -184,7 +184,19 @@ package vtnr_pkg;
   localparam int unsigned EV_STATS_READY = 6;
 
   localparam logic [31:0] BLOCK_ID = 32'h5654_4E52;  // "VTNR"
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0100;
+
+  // ===========================================================================
+  // Spatial filter
+  // ===========================================================================
+
+  localparam int unsigned SP_THRESHOLD_W = 16;
+  localparam int unsigned SP_GAIN_W = 8;
+  localparam int unsigned SP_STORE_LINES = 4;  // previous output lines held
+  localparam int unsigned SP_TAPS = 5;  // window rows and columns
+  localparam int unsigned SP_ACT_W = 18;  // activities and contrast
+  localparam int unsigned SP_EXCESS_MAX = 4096;  // c - threshold saturates here
+  localparam int unsigned SP_WEIGHT_ONE = 256;  // edge weight and strength at unity
 
   // ===========================================================================
   // Configuration
@@ -217,6 +229,10 @@ package vtnr_pkg;
     logic [7:0]                       cut_fraction;  // over 256
     logic [7:0]                       penalty;
     logic [8:0]                       weight;        // 0 to 256
+    logic                             sp_enable;     // spatial filter on
+    logic [8:0]                       sp_strength;   // 0 to 256
+    logic [SP_THRESHOLD_W-1:0]        sp_threshold;  // sample units
+    logic [SP_GAIN_W-1:0]             sp_gain;       // unsigned, 4 fraction bits
     logic [NUM_SLOTS-1:0][PAGE_W-1:0] slot_base;
   } cfg_t;
 
@@ -232,7 +248,7 @@ package vtnr_pkg;
     logic [OFFSET_W-1:0]   dec_offset;      // pages from slot base
     logic [OFFSET_W-1:0]   field_offset;    // pages from slot base
     logic [OFFSET_W-1:0]   slot_pages;      // pages one slot needs
-    logic [31:0]           inflight_limit;  // pixels accepted and not emitted
+    logic [31:0]           inflight_limit;  // pixels accepted and not sent at the port
   } geom_t;
 
   // ===========================================================================
@@ -287,6 +303,7 @@ package vtnr_pkg;
     logic [SAD_W-1:0] dev_sum;  // sum of |pixel - mean|
     logic dev_valid;
     vec_t coarse;  // decimated pixels
+    vec_t centre;  // fine-search centre, full pixels, clamped to the search range
     logic [NUM_REFS-1:0] vec_valid;
     logic [NUM_REFS-1:0] sad_valid;
     vec_t [NUM_REFS-1:0] vec;  // quarter pixels
@@ -318,6 +335,15 @@ package vtnr_pkg;
     logic [LANES-1:0][NUM_REFS-1:0][PIXEL_W-1:0] cand;
     logic [LANES-1:0][NUM_REFS-1:0]              cand_valid;
   } pix_beat_t;
+
+  // one pixel of the raster stream between the emitter and the spatial filter
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic               sof;   // pixel (0, 0) of the frame
+    logic               eol;   // last pixel of a line
+    logic               eof;   // last pixel of the frame
+    logic [PIXEL_W-1:0] data;
+  } px_t;
 
   // field entry as stored in DRAM, 16 bytes
   typedef struct packed {
@@ -564,9 +590,9 @@ package vtnr_pkg;
     geom.field_offset   = OFFSET_W'(frame_pages + dec_pages);
     geom.slot_pages     = OFFSET_W'(frame_pages + dec_pages + field_pages);
 
-    // 15/8 of a block row plus 2,048
+    // the latency target, two block rows plus 4,096
     row_pixels          = 32'(cfg.width) << (cfg.block16 ? 4 : 3);
-    geom.inflight_limit = row_pixels + ((row_pixels * 32'd7) >> 3) + 32'd2048;
+    geom.inflight_limit = (row_pixels << 1) + 32'd4096;
     return geom;
   endfunction
 
