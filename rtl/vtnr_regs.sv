@@ -64,6 +64,8 @@ module vtnr_regs
   localparam logic [WORD_ADDR_W-1:0] REG_FORMAT = WORD_ADDR_W'(12'h024 >> 2);
   localparam logic [WORD_ADDR_W-1:0] REG_FILTER = WORD_ADDR_W'(12'h028 >> 2);
   localparam logic [WORD_ADDR_W-1:0] REG_BLEND = WORD_ADDR_W'(12'h02C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] REG_SPATIAL = WORD_ADDR_W'(12'h030 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] REG_SPATIAL_EDGE = WORD_ADDR_W'(12'h034 >> 2);
   localparam logic [WORD_ADDR_W-1:0] REG_SLOT_FIRST = WORD_ADDR_W'(12'h040 >> 2);
   localparam logic [WORD_ADDR_W-1:0] REG_SLOT_LAST = WORD_ADDR_W'(12'h06C >> 2);
   localparam logic [WORD_ADDR_W-1:0] REG_STATS = WORD_ADDR_W'(12'h400 >> 2);
@@ -86,6 +88,10 @@ module vtnr_regs
   localparam logic [7:0] RESET_CUT_FRACTION = 8'd128;
   localparam logic [7:0] RESET_PENALTY = 8'd0;
   localparam logic [8:0] RESET_WEIGHT = 9'd256;
+  localparam logic RESET_SP_ENABLE = 1'b0;
+  localparam logic [8:0] RESET_SP_STRENGTH = 9'd256;
+  localparam logic [SP_THRESHOLD_W-1:0] RESET_SP_THRESHOLD = SP_THRESHOLD_W'(64);
+  localparam logic [SP_GAIN_W-1:0] RESET_SP_GAIN = SP_GAIN_W'(16);
 
   // ===========================================================================
   // Signals
@@ -149,7 +155,15 @@ module vtnr_regs
     end else begin
       case (word_addr)
         REG_ID, REG_VERSION, REG_STATE, REG_READ_ERR, REG_WRITE_ERR: read_only = 1'b1;
-        REG_CTRL, REG_STATUS, REG_IRQ_ENABLE, REG_SIZE, REG_FORMAT, REG_FILTER, REG_BLEND:
+        REG_CTRL,
+        REG_STATUS,
+        REG_IRQ_ENABLE,
+        REG_SIZE,
+        REG_FORMAT,
+        REG_FILTER,
+        REG_BLEND,
+        REG_SPATIAL,
+        REG_SPATIAL_EDGE:
         read_only = 1'b0;
         default: mapped = 1'b0;
       endcase
@@ -178,12 +192,12 @@ module vtnr_regs
       read_value = slot_hi ? slot_hi_value[slot_index] : slot_lo_value[slot_index];
     end else begin
       case (word_addr)
-        REG_ID:         read_value = BLOCK_ID;
-        REG_VERSION:    read_value = BLOCK_VERSION;
-        REG_CTRL:       read_value = {29'd0, flush_r, commit_r, enable_r};
-        REG_STATUS:     read_value = APB_DATA_W'(status_r);
-        REG_IRQ_ENABLE: read_value = APB_DATA_W'(irq_enable_r);
-        REG_STATE:      read_value = {i_frame_count, 13'd0, flush_r, commit_r, i_active};
+        REG_ID:           read_value = BLOCK_ID;
+        REG_VERSION:      read_value = BLOCK_VERSION;
+        REG_CTRL:         read_value = {29'd0, flush_r, commit_r, enable_r};
+        REG_STATUS:       read_value = APB_DATA_W'(status_r);
+        REG_IRQ_ENABLE:   read_value = APB_DATA_W'(irq_enable_r);
+        REG_STATE:        read_value = {i_frame_count, 13'd0, flush_r, commit_r, i_active};
         REG_READ_ERR: begin
           read_value = {
             9'd0,
@@ -198,7 +212,7 @@ module vtnr_regs
             9'd0, i_write_err_info.slot, i_write_err_info.resp, 2'd0, i_write_err_info.frame
           };
         end
-        REG_SIZE:       read_value = {3'd0, cfg_r.height, 3'd0, cfg_r.width};
+        REG_SIZE:         read_value = {3'd0, cfg_r.height, 3'd0, cfg_r.width};
         REG_FORMAT: begin
           read_value = {
             13'd0,
@@ -211,9 +225,11 @@ module vtnr_regs
             cfg_r.depth
           };
         end
-        REG_FILTER:     read_value = {8'd0, cfg_r.penalty, cfg_r.cut_fraction, cfg_r.excl_mult};
-        REG_BLEND:      read_value = {23'd0, cfg_r.weight};
-        default:        read_value = '0;
+        REG_FILTER:       read_value = {8'd0, cfg_r.penalty, cfg_r.cut_fraction, cfg_r.excl_mult};
+        REG_BLEND:        read_value = {23'd0, cfg_r.weight};
+        REG_SPATIAL:      read_value = {7'd0, cfg_r.sp_strength, 15'd0, cfg_r.sp_enable};
+        REG_SPATIAL_EDGE: read_value = {8'd0, cfg_r.sp_gain, cfg_r.sp_threshold};
+        default:          read_value = '0;
       endcase
     end
   end
@@ -290,6 +306,14 @@ module vtnr_regs
           REG_BLEND: begin
             cfg_nxt.weight = write_value[8:0];
           end
+          REG_SPATIAL: begin
+            cfg_nxt.sp_enable   = write_value[0];
+            cfg_nxt.sp_strength = write_value[24:16];
+          end
+          REG_SPATIAL_EDGE: begin
+            cfg_nxt.sp_threshold = write_value[15:0];
+            cfg_nxt.sp_gain      = write_value[23:16];
+          end
           default: ;
         endcase
       end
@@ -308,6 +332,10 @@ module vtnr_regs
       cfg_r.cut_fraction <= RESET_CUT_FRACTION;
       cfg_r.penalty      <= RESET_PENALTY;
       cfg_r.weight       <= RESET_WEIGHT;
+      cfg_r.sp_enable    <= RESET_SP_ENABLE;
+      cfg_r.sp_strength  <= RESET_SP_STRENGTH;
+      cfg_r.sp_threshold <= RESET_SP_THRESHOLD;
+      cfg_r.sp_gain      <= RESET_SP_GAIN;
       cfg_r.slot_base    <= '0;
     end else begin
       cfg_r <= cfg_nxt;

@@ -28,6 +28,7 @@ module vtnr_seq_check
   localparam int unsigned END_W = PAGE_W + 1;
   localparam int unsigned MAX_HISTORY = NUM_REFS + 1;
   localparam int unsigned MAX_WEIGHT = 256;
+  localparam int unsigned MAX_STRENGTH = SP_WEIGHT_ONE;
 
   // stage valid bits: sample, geometry, slot ends, overlaps, result
   logic  [   STAGES-1:0]            stage_r;
@@ -63,7 +64,7 @@ module vtnr_seq_check
       && (cfg_r.search_range >= RANGE_W'(MIN_RANGE))
       && (cfg_r.search_range <= RANGE_W'(MAX_RANGE))
       && (cfg_r.hist_depth != 3'd0) && (cfg_r.hist_depth <= 3'(MAX_HISTORY))
-      && (cfg_r.weight <= 9'(MAX_WEIGHT));
+      && (cfg_r.weight <= 9'(MAX_WEIGHT)) && (cfg_r.sp_strength <= 9'(MAX_STRENGTH));
   end
 
   always_ff @(posedge i_clk) begin

@@ -10,11 +10,17 @@
  * ============================================================================= */
 
 #define VTNR_ID_VALUE                   0x56544E52u
-#define VTNR_VERSION_VALUE              0x00010000u
+#define VTNR_VERSION_VALUE              0x00010100u
 #define VTNR_VERSION_MAJOR_SHIFT        16u
 #define VTNR_VERSION_MAJOR_MASK         0xFFFF0000u
-#define VTNR_VERSION_MINOR_SHIFT        0u
-#define VTNR_VERSION_MINOR_MASK         0x0000FFFFu
+#define VTNR_VERSION_MINOR_SHIFT        8u
+#define VTNR_VERSION_MINOR_MASK         0x0000FF00u
+#define VTNR_VERSION_PATCH_SHIFT        0u
+#define VTNR_VERSION_PATCH_MASK         0x000000FFu
+
+#define VTNR_VERSION_MAJOR_VALUE        1u
+#define VTNR_VERSION_MINOR_VALUE        1u
+#define VTNR_VERSION_PATCH_VALUE        0u
 
 /* =============================================================================
  * Register offsets, in bytes
@@ -32,6 +38,8 @@
 #define VTNR_FORMAT                     0x024u
 #define VTNR_FILTER                     0x028u
 #define VTNR_BLEND                      0x02Cu
+#define VTNR_SPATIAL                    0x030u
+#define VTNR_SPATIAL_EDGE               0x034u
 
 #define VTNR_NUM_SLOTS                  6u
 #define VTNR_SLOT_LO(n)                 (0x040u + 8u * (n))
@@ -154,6 +162,21 @@
 #define VTNR_BLEND_WEIGHT_MAX           256u
 
 /* =============================================================================
+ * SPATIAL and SPATIAL_EDGE
+ * ============================================================================= */
+
+#define VTNR_SPATIAL_ENABLE_SHIFT       0u
+#define VTNR_SPATIAL_ENABLE_MASK        0x00000001u
+#define VTNR_SPATIAL_STRENGTH_SHIFT     16u
+#define VTNR_SPATIAL_STRENGTH_MASK      0x01FF0000u
+#define VTNR_SPATIAL_STRENGTH_MAX       256u
+
+#define VTNR_SPATIAL_EDGE_THRESHOLD_SHIFT 0u
+#define VTNR_SPATIAL_EDGE_THRESHOLD_MASK  0x0000FFFFu
+#define VTNR_SPATIAL_EDGE_GAIN_SHIFT      16u
+#define VTNR_SPATIAL_EDGE_GAIN_MASK       0x00FF0000u
+
+/* =============================================================================
  * Slot bases
  * ============================================================================= */
 
@@ -173,6 +196,8 @@
 #define VTNR_FORMAT_RESET               0x00051010u
 #define VTNR_FILTER_RESET               0x00008030u
 #define VTNR_BLEND_RESET                0x00000100u
+#define VTNR_SPATIAL_RESET              0x01000000u
+#define VTNR_SPATIAL_EDGE_RESET         0x00100040u
 
 /* =============================================================================
  * Statistics window, word indexes

@@ -66,7 +66,8 @@ struct field {
 
 static const struct field fields[] = {
     /*     register     field           msb lsb reset section header */
-    FIELD("VERSION",    "MINOR",          15,  0,   0, "4.2", VTNR_VERSION_MINOR),
+    FIELD("VERSION",    "PATCH",           7,  0,   0, "4.2", VTNR_VERSION_PATCH),
+    FIELD("VERSION",    "MINOR",          15,  8,   1, "4.2", VTNR_VERSION_MINOR),
     FIELD("VERSION",    "MAJOR",          31, 16,   1, "4.2", VTNR_VERSION_MAJOR),
 
     FIELD("CTRL",       "ENABLE",          0,  0,   0, "4.2", VTNR_CTRL_ENABLE),
@@ -111,6 +112,12 @@ static const struct field fields[] = {
 
     FIELD("BLEND",      "WEIGHT",          8,  0, 256, "4.2", VTNR_BLEND_WEIGHT),
 
+    FIELD("SPATIAL",    "ENABLE",          0,  0,   0, "4.2", VTNR_SPATIAL_ENABLE),
+    FIELD("SPATIAL",    "STRENGTH",       24, 16, 256, "4.2", VTNR_SPATIAL_STRENGTH),
+
+    FIELD("SPATIAL_EDGE", "THRESHOLD",    15,  0,  64, "4.2", VTNR_SPATIAL_EDGE_THRESHOLD),
+    FIELD("SPATIAL_EDGE", "GAIN",         23, 16,  16, "4.2", VTNR_SPATIAL_EDGE_GAIN),
+
     FIELD("SLOTn_LO",   "BASE_LO",        31, 12,   0, "4.2", VTNR_SLOT_LO_BASE),
     FIELD("SLOTn_HI",   "BASE_HI",         7,  0,   0, "4.2", VTNR_SLOT_HI_BASE),
 
@@ -145,6 +152,8 @@ static const struct offset offsets[] = {
     { "FORMAT",     VTNR_FORMAT,     0x024u },
     { "FILTER",     VTNR_FILTER,     0x028u },
     { "BLEND",      VTNR_BLEND,      0x02Cu },
+    { "SPATIAL",    VTNR_SPATIAL,    0x030u },
+    { "SPATIAL_EDGE", VTNR_SPATIAL_EDGE, 0x034u },
     { "SLOT0_LO",   VTNR_SLOT_LO(0), 0x040u },
     { "SLOT0_HI",   VTNR_SLOT_HI(0), 0x044u },
     { "SLOT1_LO",   VTNR_SLOT_LO(1), 0x048u },
@@ -163,12 +172,15 @@ static const struct offset offsets[] = {
 
 #define OFFSET_COUNT (sizeof(offsets) / sizeof(offsets[0]))
 
+/* entries of the table above before the slot registers */
+#define NAMED_OFFSETS 14u
+
 /* 12-bit APB byte address, section 2.5 */
 #define APB_SPACE 0x1000u
 
 static void check_offsets(void)
 {
-    unsigned long long all[12 + 2 * 6 + 256];
+    unsigned long long all[NAMED_OFFSETS + 2 * 6 + 256];
     unsigned           count = 0;
 
     for (unsigned i = 0; i < OFFSET_COUNT; i++)
@@ -179,7 +191,7 @@ static void check_offsets(void)
     check("STATS", "words", VTNR_STATS_WORDS, 256u, "4.1");
 
     /* every offset distinct, word aligned and inside the APB space */
-    for (unsigned i = 0; i < 12; i++)
+    for (unsigned i = 0; i < NAMED_OFFSETS; i++)
         all[count++] = offsets[i].header;
     for (unsigned n = 0; n < 6; n++) {
         all[count++] = VTNR_SLOT_LO(n);
@@ -275,7 +287,11 @@ static void check_access_macros(void)
     check("FORMAT",  "RANGE put",    VTNR_FIELD_PUT(16u, VTNR_FORMAT_RANGE), 0x00001000u, "4.2");
     check("FORMAT",  "HISTORY get",  VTNR_FIELD_GET(0x00050000u, VTNR_FORMAT_HISTORY), 5u, "4.2");
     check("BLEND",   "WEIGHT put",   VTNR_FIELD_PUT(256u, VTNR_BLEND_WEIGHT), 0x00000100u, "4.2");
-    check("VERSION", "MAJOR get",    VTNR_FIELD_GET(0x00010000u, VTNR_VERSION_MAJOR), 1u, "4.2");
+    check("VERSION", "MAJOR get",    VTNR_FIELD_GET(0x00010100u, VTNR_VERSION_MAJOR), 1u, "4.2");
+    check("VERSION", "MINOR get",    VTNR_FIELD_GET(0x00010100u, VTNR_VERSION_MINOR), 1u, "4.2");
+    check("VERSION", "PATCH get",    VTNR_FIELD_GET(0x00010100u, VTNR_VERSION_PATCH), 0u, "4.2");
+    check("SPATIAL", "STRENGTH put", VTNR_FIELD_PUT(256u, VTNR_SPATIAL_STRENGTH), 0x01000000u, "4.2");
+    check("SPATIAL_EDGE", "GAIN put", VTNR_FIELD_PUT(16u, VTNR_SPATIAL_EDGE_GAIN), 0x00100000u, "4.2");
     check("READ_ERR", "SLOT get",    VTNR_FIELD_GET(0x00500000u, VTNR_ERR_SLOT), 5u, "4.2");
     check("READ_ERR", "RESP put",    VTNR_FIELD_PUT(3u, VTNR_ERR_RESP), 0x000C0000u, "4.2");
 }
@@ -310,18 +326,30 @@ static void check_reset_fields(const char *reg, unsigned long long header)
 static void check_values(void)
 {
     check("ID",      "value", VTNR_ID_VALUE, 0x56544E52u, "4.1");
-    check("VERSION", "value", VTNR_VERSION_VALUE, 0x00010000u, "4.1");
+    check("VERSION", "value", VTNR_VERSION_VALUE, 0x00010100u, "4.1");
     check("VERSION", "value", VTNR_VERSION_VALUE, spec_reset("VERSION"), "4.2");
     check_reset_fields("VERSION", VTNR_VERSION_VALUE);
+    check("VERSION", "MAJOR value", VTNR_VERSION_MAJOR_VALUE, 1u, "4.2");
+    check("VERSION", "MINOR value", VTNR_VERSION_MINOR_VALUE, 1u, "4.2");
+    check("VERSION", "PATCH value", VTNR_VERSION_PATCH_VALUE, 0u, "4.2");
+    check("VERSION", "parts",
+          VTNR_FIELD_PUT(VTNR_VERSION_MAJOR_VALUE, VTNR_VERSION_MAJOR)
+              | VTNR_FIELD_PUT(VTNR_VERSION_MINOR_VALUE, VTNR_VERSION_MINOR)
+              | VTNR_FIELD_PUT(VTNR_VERSION_PATCH_VALUE, VTNR_VERSION_PATCH),
+          VTNR_VERSION_VALUE, "4.2");
 
     check("SIZE",    "reset", VTNR_SIZE_RESET, spec_reset("SIZE"), "4.2");
     check("FORMAT",  "reset", VTNR_FORMAT_RESET, spec_reset("FORMAT"), "4.2");
     check("FILTER",  "reset", VTNR_FILTER_RESET, spec_reset("FILTER"), "4.2");
     check("BLEND",   "reset", VTNR_BLEND_RESET, spec_reset("BLEND"), "4.2");
+    check("SPATIAL", "reset", VTNR_SPATIAL_RESET, spec_reset("SPATIAL"), "4.2");
+    check("SPATIAL_EDGE", "reset", VTNR_SPATIAL_EDGE_RESET, spec_reset("SPATIAL_EDGE"), "4.2");
     check_reset_fields("SIZE", VTNR_SIZE_RESET);
     check_reset_fields("FORMAT", VTNR_FORMAT_RESET);
     check_reset_fields("FILTER", VTNR_FILTER_RESET);
     check_reset_fields("BLEND", VTNR_BLEND_RESET);
+    check_reset_fields("SPATIAL", VTNR_SPATIAL_RESET);
+    check_reset_fields("SPATIAL_EDGE", VTNR_SPATIAL_EDGE_RESET);
 }
 
 /* =============================================================================
@@ -345,6 +373,7 @@ static void check_encodings(void)
     check("FORMAT", "HISTORY min",    VTNR_HISTORY_MIN, 1u, "5.2");
     check("FORMAT", "HISTORY max",    VTNR_HISTORY_MAX, 5u, "5.2");
     check("BLEND",  "WEIGHT maximum", VTNR_BLEND_WEIGHT_MAX, 256u, "5.2");
+    check("SPATIAL", "STRENGTH max",  VTNR_SPATIAL_STRENGTH_MAX, 256u, "5.2");
     check("SLOTn",  "alignment",      VTNR_SLOT_ALIGN, 4096u, "4.2");
 
     /* largest legal values fit their fields */
@@ -353,6 +382,8 @@ static void check_encodings(void)
     check("FORMAT", "RANGE max fit",  VTNR_FIELD_GET(VTNR_FIELD_PUT(16u, VTNR_FORMAT_RANGE), VTNR_FORMAT_RANGE), 16u, "5.2");
     check("FORMAT", "HISTORY fit",    VTNR_FIELD_GET(VTNR_FIELD_PUT(5u, VTNR_FORMAT_HISTORY), VTNR_FORMAT_HISTORY), 5u, "5.2");
     check("BLEND",  "WEIGHT max fit", VTNR_FIELD_GET(VTNR_FIELD_PUT(256u, VTNR_BLEND_WEIGHT), VTNR_BLEND_WEIGHT), 256u, "5.2");
+    check("SPATIAL", "STRENGTH fit",  VTNR_FIELD_GET(VTNR_FIELD_PUT(256u, VTNR_SPATIAL_STRENGTH), VTNR_SPATIAL_STRENGTH), 256u, "5.2");
+    check("SPATIAL_EDGE", "THRESHOLD fit", VTNR_FIELD_GET(VTNR_FIELD_PUT(0xFFFFu, VTNR_SPATIAL_EDGE_THRESHOLD), VTNR_SPATIAL_EDGE_THRESHOLD), 0xFFFFu, "4.2");
     check("READ_ERR", "SLOT 5 fit",   VTNR_FIELD_GET(VTNR_FIELD_PUT(5u, VTNR_ERR_SLOT), VTNR_ERR_SLOT), 5u, "6.1");
     check("READ_ERR", "REF 3 fit",    VTNR_FIELD_GET(VTNR_FIELD_PUT(3u, VTNR_ERR_REF), VTNR_ERR_REF), 3u, "6.2");
 
