@@ -8,8 +8,9 @@ Villach-TNR Microarchitecture
 The block is one pipeline on one clock. The input stage collects block row k
 of the current frame in the line buffer, the block chain walks the blocks of
 row k from left to right, the filter writes each finished block back over its
-current pixels, and the emitter sends row k once every block of it is written
-back. History frames, their decimated copies and their vector fields are
+current pixels, and the emitter sends row k in raster order word by word
+behind the write-back. The spatial filter takes the emitter's stream and
+drives the video output. History frames, their decimated copies and their vector fields are
 written to DRAM through the DMA and read back through the tile cache and the
 two bands. Every frame carries a context, a copy of its committed register
 set and its references, which every unit looks up by a two-bit tag.
@@ -73,7 +74,8 @@ Warp               vtnr_warp,                Source windows, bilinear units,
                    vtnr_warp_beat
 Filter             vtnr_filter, vtnr_median, Two median lanes, two blend lanes,
                    vtnr_blend                write-back assembly
-Emitter            vtnr_emitter              Raster read-out, AXI4-Stream out
+Emitter            vtnr_emitter              Raster read-out behind the
+                                             write-back, line release
 Statistics         vtnr_stats                Fill and read banks, mean divider
 ================== ========================= ==================================
 
@@ -90,8 +92,8 @@ the frame, so the confidence unit and the warp see the same availability.
 
 The sequencer exports ``o_ctx_table``, four ``ctx_t`` entries. An entry is
 written at a granted start of frame, before ``o_sof_grant`` is seen by the
-input stage, and stays constant until the frame has been emitted and every
-write of the frame has been answered. ``geom`` holds the derived geometry of
+input stage, and stays constant until the frame's last pixel has been sent at
+the video output and every write of the frame has been answered. ``geom`` holds the derived geometry of
 ``vtnr_pkg::geom_of``. ``ref_slot[k]`` is the slot of reference index k and
 ``ref_avail[k]`` is set for k below ``num_refs``. Tags are given round robin,
 and a start of frame waits while the next tag is still in use.
@@ -144,6 +146,18 @@ a_rd_offered_not_free  No read offered to the DMA names a free slot
 a_rd_issue_queued      Every issued burst was counted when its request was taken
 ====================== =========================================================
 
+3.4 Live set and commit check
+-----------------------------
+
+``vtnr_regs`` holds the live set as one ``cfg_t``, the spatial filter's
+ENABLE, STRENGTH, THRESHOLD and GAIN included, and writes it field by field
+as the specification's register map places them. At a commit the sequencer
+samples the whole set into ``vtnr_seq_check``, which checks it in five
+register stages (sample, geometry, slot ends, overlaps, result). STRENGTH over
+256 fails the check like WEIGHT over 256, and the set is then refused whole.
+A set that passes is copied with its geometry into the frame's context, so
+every unit reads the filter settings of its own frame.
+
 4 Line Buffer
 =============
 
@@ -177,9 +191,13 @@ Order rules, each checked by an assertion in the unit that must keep it:
   it, which ``wo_progress_t`` tells: every word of strip index below
   ``strips_read`` of row ``rowseq``, and every word of earlier rows, has been
   read.
-* The emitter releases the lines of a row after sending them, the write-out
-  releases them after reading the whole row, and each reports the number of
-  ring lines released since reset.
+* The emitter reads word w of a row only after the filter has written back
+  every block under it, which ``wb_progress_t`` tells: every word below
+  ``words_written`` of row ``rowseq``, and every word of earlier rows, has
+  been written back.
+* The emitter releases the lines of a row after sending them to the spatial
+  filter, the write-out releases them after reading the whole row, and each
+  reports the number of ring lines released since reset.
 
 5 Rows and Descriptors
 ======================
@@ -229,15 +247,26 @@ pixels past the width of a line are dropped (up to TLAST), every beat is taken
 and discarded, TUSER beats included.
 
 The in-flight counter adds every pixel written to the line buffer, filled ones
-included, and subtracts ``i_px_emitted``, which the emitter pulses one cycle
-after each output handshake. A pixel is written only while the counter is
-below ``geom.inflight_limit``. A full line ring or the in-flight limit reaches
-TREADY only once the slice is full, which is up to two beats later, so the
-specification gives the limit as L + 2 accepted pixels.
+included, and subtracts ``i_px_sent``, which the spatial filter pulses one
+cycle after each handshake at the video output. The count therefore includes
+the pixels held in the spatial filter's line store. A pixel is written only
+while the counter is below ``geom.inflight_limit``, which is the latency
+target 2 x B x W + 4,096 of the frame being received. A full line ring or the
+in-flight limit reaches TREADY only once the slice is full, which is up to
+two beats later, so the specification gives the limit as L + 2 accepted
+pixels. In simulation ``limit_stall`` of ``vtnr_input`` is high in every cycle
+in which TREADY is low within a frame while the limit holds back pixel writes.
 
-The filter pulses ``o_row_filtered`` with the row's ``row_t`` once the last
-word of the row has been written back, and ``o_frame_filtered`` once the last
-block of the frame has.
+At full rate the limit does not engage. With the spatial filter enabled the
+last two lines of block row k leave the filter only when the first lines of
+row k+1 arrive, so a stall of the input there would delay them. The
+threshold is the target itself, counted at the port, to keep it clear of
+that case.
+
+The filter pulses ``o_row_start`` with the row's ``row_t`` once the first
+line of the row's first word has been written back, and ``o_frame_filtered``
+once the last block of the frame has. ``o_wb_progress`` counts the words of
+the current row whose blocks are written back in full.
 
 6 Tile Cache
 ============
@@ -350,6 +379,31 @@ and two blend lanes and assembles words for the write-back. At B = 8 it pairs
 the two blocks of one word, and the last block of a row with an odd block
 count is written as a half word with the other half zero, because that half
 lies beyond the frame and the write-out has already read it.
+
+A word is counted as written back when the line-buffer write of its last
+block line is granted (line B-1 of the odd block at B = 8, or of the row's
+last block when the count is odd). Lines below the frame are not written but
+are counted in the same place. The line buffer serves requests in grant
+order, so an emitter read granted after that cycle returns the new word.
+
+The emitter takes each row from ``o_row_start`` and reads it line by line,
+one word a request, in raster order. A request waits until
+``o_wb_progress`` covers its word, so line 0 follows the write-back word by
+word and the later lines of the row are read at full rate. Each row leaves
+about W cycles earlier than with a wait for the row's last block, and the
+stream may pause within line 0 of a row. The assertion ``a_read_after_wb``
+checks the order. The words pass through a four-entry queue, which keeps one
+entry free for every read in flight, to a serializer that sends one
+``px_t`` pixel a cycle to the spatial filter, with ``sof``, ``eol`` and
+``eof`` set from the row's position in its frame.
+
+The spatial filter (``vtnr_spatial``) drives the AXI4-Stream output. STATUS
+FRAME_DONE, the release of the frame's context in the sequencer and the
+in-flight counter of the input stage all take their pulses from its
+``o_px_sent``, ``o_frame_sent`` and ``o_frame_sent_ctx``, which follow the
+handshakes at the port by one cycle. With the frame's spatial ENABLE clear
+the unit passes the stream through in the same cycle, so the port shows the
+emitter's timing.
 
 8 Block Records
 ===============

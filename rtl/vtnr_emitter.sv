@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_emitter.sv : raster emitter for AXI4-Stream video out
+// vtnr_emitter.sv : raster emitter behind the write-back
 // =============================================================================
 
 module vtnr_emitter
@@ -10,10 +10,11 @@ module vtnr_emitter
 
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the frame size, block size and strip count of a context are used.
-    input ctx_t [NUM_CTX-1:0] i_ctx_table,
+    input ctx_t         [NUM_CTX-1:0] i_ctx_table,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               i_row_valid,
-    input row_t               i_row,
+    input logic                       i_row_valid,
+    input row_t                       i_row,
+    input wb_progress_t               i_wb_progress,
 
     // line buffer reads
     output logic                 o_lb_req_valid,
@@ -22,17 +23,12 @@ module vtnr_emitter
     input  logic                 i_lb_rsp_valid,
     input  logic    [WORD_W-1:0] i_lb_rsp_data,
 
-    // AXI4-Stream video out
-    output logic               o_m_tvalid,
-    input  logic               i_m_tready,
-    output logic [PIXEL_W-1:0] o_m_tdata,
-    output logic               o_m_tuser,
-    output logic               o_m_tlast,
+    // raster stream to the spatial filter
+    output logic o_px_valid,
+    input  logic i_px_ready,
+    output px_t  o_px,
 
-    output logic                 o_px_emitted,
-    output logic [LINESEQ_W-1:0] o_lines_released,
-    output logic                 o_frame_emitted,
-    output logic [    CTX_W-1:0] o_frame_emitted_ctx
+    output logic [LINESEQ_W-1:0] o_lines_released
 );
 
   // ===========================================================================
@@ -97,6 +93,9 @@ module vtnr_emitter
   logic  [       LB_LINE_W-1:0] gen_line_r;
   logic  [    BLOCK_LINE_W-1:0] gen_block_line_r;
   logic  [    BLOCK_LINE_W-1:0] gen_last_line_r;
+  logic  [        ROWSEQ_W-1:0] gen_rowseq_r;
+  logic  [        ROWSEQ_W-1:0] wb_distance;
+  logic                         word_written;
   logic  [       LB_WORD_W-1:0] gen_word_r;
   logic  [       LB_WORD_W-1:0] gen_last_word_r;
   logic  [     PIX_INDEX_W-1:0] gen_last_pix_r;
@@ -131,11 +130,8 @@ module vtnr_emitter
   logic                         word_done;
   logic                         word_load;
 
-  // counters and pulses
-  logic                         px_emitted_r;
+  // line release
   logic  [       LINESEQ_W-1:0] lines_released_r;
-  logic                         frame_emitted_r;
-  logic  [           CTX_W-1:0] frame_ctx_r;
 
   // ===========================================================================
   // Row queue
@@ -172,7 +168,7 @@ module vtnr_emitter
     end
   end
 
-  assign row_pop        = !gen_active_r && row_fifo_valid;
+  assign row_pop = !gen_active_r && row_fifo_valid;
 
   // ===========================================================================
   // Read request generator
@@ -180,14 +176,21 @@ module vtnr_emitter
 
   // The word queue keeps one entry free for every read in flight, so a
   // response always finds room.
-  assign inflight       = INFLIGHT_W'($countones(tag_valid_r));
-  assign credit_ok      = (32'(word_fifo_count) + 32'(inflight)) < WORD_FIFO_DEPTH;
+  assign inflight = INFLIGHT_W'($countones(tag_valid_r));
+  assign credit_ok = (32'(word_fifo_count) + 32'(inflight)) < WORD_FIFO_DEPTH;
 
-  assign at_last_word   = (gen_word_r == gen_last_word_r);
-  assign at_last_line   = (gen_block_line_r == gen_last_line_r);
+  assign at_last_word = (gen_word_r == gen_last_word_r);
+  assign at_last_line = (gen_block_line_r == gen_last_line_r);
 
-  assign o_lb_req_valid = gen_active_r && credit_ok;
-  assign req_take       = o_lb_req_valid && i_lb_req_ready;
+  // A word is read only once the write-back of every block under it is
+  // complete, so line 0 of a row follows the write-back word by word.
+  assign wb_distance = i_wb_progress.rowseq - gen_rowseq_r;
+  assign word_written   = (wb_distance != '0 && !wb_distance[ROWSEQ_W-1])
+                       || (wb_distance == '0
+                           && STRIP_W'(gen_word_r) < i_wb_progress.words_written);
+
+  assign o_lb_req_valid = gen_active_r && credit_ok && word_written;
+  assign req_take = o_lb_req_valid && i_lb_req_ready;
 
   always_comb begin
     o_lb_req       = '0;
@@ -227,6 +230,7 @@ module vtnr_emitter
   always_ff @(posedge i_clk) begin
     if (row_pop) begin
       gen_ctx_r        <= row_head.ctx;
+      gen_rowseq_r     <= row_head.rowseq;
       gen_first_row_r  <= (row_head.by == '0);
       gen_frame_last_r <= row_head.frame_last;
       gen_block16_r    <= row_block16;
@@ -294,7 +298,7 @@ module vtnr_emitter
 
   // The next word loads in the cycle the last pixel of the current one is
   // taken, so lines and words follow each other without a gap.
-  assign px_take   = word_valid_r && i_m_tready;
+  assign px_take   = word_valid_r && i_px_ready;
   assign word_done = px_take && (remain_r == '0);
   assign word_load = word_fifo_valid && (!word_valid_r || word_done);
 
@@ -327,39 +331,32 @@ module vtnr_emitter
     end
   end
 
-  // Valid is forced low in the cycle reset is sampled, as the reset rule of
-  // the ports requires.
-  assign o_m_tvalid = word_valid_r && i_rst_n;
-  assign o_m_tdata  = word_data_r[PIXEL_W-1:0];
-  assign o_m_tuser  = user_r;
-  assign o_m_tlast  = word_line_end_r && (remain_r == '0);
+  // Valid is forced low in the cycle reset is sampled, because the spatial
+  // filter passes it straight to the video port when it is disabled.
+  assign o_px_valid = word_valid_r && i_rst_n;
+
+  always_comb begin
+    o_px      = '0;
+    o_px.ctx  = word_ctx_r;
+    o_px.sof  = user_r;
+    o_px.eol  = word_line_end_r && (remain_r == '0);
+    o_px.eof  = word_frame_end_r && (remain_r == '0);
+    o_px.data = word_data_r[PIXEL_W-1:0];
+  end
 
   // ===========================================================================
-  // Counters and pulses
+  // Line release
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      px_emitted_r     <= 1'b0;
       lines_released_r <= '0;
-      frame_emitted_r  <= 1'b0;
-      frame_ctx_r      <= '0;
-    end else begin
-      px_emitted_r    <= px_take;
-      frame_emitted_r <= word_done && word_frame_end_r;
-      if (word_done && word_line_end_r) begin
-        lines_released_r <= lines_released_r + LINESEQ_W'(word_lines_free_r);
-      end
-      if (word_done && word_frame_end_r) begin
-        frame_ctx_r <= word_ctx_r;
-      end
+    end else if (word_done && word_line_end_r) begin
+      lines_released_r <= lines_released_r + LINESEQ_W'(word_lines_free_r);
     end
   end
 
-  assign o_px_emitted        = px_emitted_r;
-  assign o_lines_released    = lines_released_r;
-  assign o_frame_emitted     = frame_emitted_r;
-  assign o_frame_emitted_ctx = frame_ctx_r;
+  assign o_lines_released = lines_released_r;
 
   // ===========================================================================
   // Assertions
@@ -394,21 +391,21 @@ module vtnr_emitter
     o_lb_req_valid && !i_lb_req_ready |=> o_lb_req_valid && $stable(
       o_lb_req
   ));
-  a_axis_hold :
+  a_px_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_tvalid && !i_m_tready |=> o_m_tvalid
-    && $stable(
-      o_m_tdata
-  ) && $stable(
-      o_m_tuser
-  ) && $stable(
-      o_m_tlast
+    o_px_valid && !i_px_ready |=> o_px_valid && $stable(
+      o_px
   ));
   a_row_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_pop |-> row_top < 32'(row_height));
   a_line_end_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_take && at_last_word |-> req_tag.lines_free != '0);
+  a_read_after_wb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_take |-> ((i_wb_progress.rowseq == gen_rowseq_r)
+      ? (STRIP_W'(gen_word_r) < i_wb_progress.words_written)
+      : (ROWSEQ_W'(i_wb_progress.rowseq - gen_rowseq_r) < ROWSEQ_W'(1 << (ROWSEQ_W - 1)))));
 `endif
 
 endmodule

@@ -9,7 +9,7 @@ module vtnr_filter
     input logic i_rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the height, block size and weight of a context are used.
+    // Only the height, block size, block rows and weight of a context are used.
     input  ctx_t      [NUM_CTX-1:0] i_ctx_table,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_beat_valid,
@@ -23,10 +23,12 @@ module vtnr_filter
     input  logic    i_lb_req_ready,
     output lb_req_t o_lb_req,
 
-    output logic             o_row_filtered,
-    output row_t             o_row,
-    output logic             o_frame_filtered,
-    output logic [CTX_W-1:0] o_frame_filtered_ctx
+    // write-back progress for the emitter
+    output logic                     o_row_start,
+    output row_t                     o_row,
+    output wb_progress_t             o_wb_progress,
+    output logic                     o_frame_filtered,
+    output logic         [CTX_W-1:0] o_frame_filtered_ctx
 );
 
   // ===========================================================================
@@ -57,11 +59,12 @@ module vtnr_filter
     logic [BLOCK_LINE_W-1:0] block_line;
     logic [2:0]              pair;
     logic                    block16;
-    logic                    in_frame;    // the line lies inside the frame
+    logic                    in_frame;        // the line lies inside the frame
     logic                    line_last;
     logic                    block_last;
     logic                    row_last;
     logic                    frame_last;
+    logic                    row_frame_last;  // the block row is the frame's last
   } side_t;
 
   // one block line for the line buffer, or a marker for a line below the frame
@@ -71,7 +74,8 @@ module vtnr_filter
     logic [LB_WORD_W-1:0] word;
     logic [WORD_W-1:0]    wdata;
     row_t                 row;
-    logic                 row_end;
+    logic                 row_first;  // first line of the row's first word
+    logic                 word_last;  // last line of the word's last block
     logic                 frame_end;
   } wb_entry_t;
 
@@ -79,60 +83,62 @@ module vtnr_filter
   // Signals
   // ===========================================================================
 
-  logic                            advance;
+  logic                               advance;
 
   // input sideband
-  logic                            beat_block16;
-  logic      [          DIM_W-1:0] beat_height;
-  logic      [                8:0] beat_weight;
-  logic      [        LB_LINE_W:0] line_diff;
-  logic      [      LB_LINE_W-1:0] block_line_full;
-  logic      [               31:0] beat_y;
-  side_t                           side_in;
+  logic                               beat_block16;
+  logic         [          DIM_W-1:0] beat_height;
+  logic         [           BY_W-1:0] beat_blocks_y;
+  logic         [                8:0] beat_weight;
+  logic         [        LB_LINE_W:0] line_diff;
+  logic         [      LB_LINE_W-1:0] block_line_full;
+  logic         [               31:0] beat_y;
+  side_t                              side_in;
 
   // sideband and lane shift registers
-  logic      [    SIDE_STAGES-1:0] side_valid_r;
-  side_t                           side_r           [   SIDE_STAGES];
-  pixel_t    [          LANES-1:0] cur_r            [MEDIAN_LATENCY];
-  logic      [                8:0] weight_r         [MEDIAN_LATENCY];
+  logic         [    SIDE_STAGES-1:0] side_valid_r;
+  side_t                              side_r           [   SIDE_STAGES];
+  pixel_t       [          LANES-1:0] cur_r            [MEDIAN_LATENCY];
+  logic         [                8:0] weight_r         [MEDIAN_LATENCY];
 
   // lanes
-  logic      [          LANES-1:0] median_valid;
-  pixel_t    [          LANES-1:0] median;
-  logic      [          LANES-1:0] blend_valid;
-  pixel_t    [          LANES-1:0] blend_pixel;
+  logic         [          LANES-1:0] median_valid;
+  pixel_t       [          LANES-1:0] median;
+  logic         [          LANES-1:0] blend_valid;
+  pixel_t       [          LANES-1:0] blend_pixel;
 
   // word assembly
-  side_t                           tail;
-  logic                            tail_valid;
-  logic                            take;
-  logic      [         BEAT_W-1:0] beat_pixels;
-  logic      [  WORD_W-BEAT_W-1:0] acc_r;
-  logic      [         WORD_W-1:0] full_word;
-  logic      [         HALF_W-1:0] half_word;
-  logic      [         HALF_W-1:0] pair_r           [    PAIR_LINES];
-  logic                            store_half;
-  logic                            make_entry;
-  wb_entry_t                       entry;
+  side_t                              tail;
+  logic                               tail_valid;
+  logic                               take;
+  logic         [         BEAT_W-1:0] beat_pixels;
+  logic         [  WORD_W-BEAT_W-1:0] acc_r;
+  logic         [         WORD_W-1:0] full_word;
+  logic         [         HALF_W-1:0] half_word;
+  logic         [         HALF_W-1:0] pair_r           [    PAIR_LINES];
+  logic                               store_half;
+  logic                               make_entry;
+  wb_entry_t                          entry;
 
   // write-back queue
-  logic                            wb_fifo_ready;
-  logic                            wb_valid;
-  wb_entry_t                       wb_head;
-  logic                            wb_pop;
-  logic      [       ROWSEQ_W-1:0] row_distance;
-  logic                            word_read;
+  logic                               wb_fifo_ready;
+  logic                               wb_valid;
+  wb_entry_t                          wb_head;
+  logic                               wb_pop;
+  logic         [       ROWSEQ_W-1:0] row_distance;
+  logic                               word_read;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy is not needed, flow control uses the ready output.
-  logic      [WB_FIFO_COUNT_W-1:0] wb_fifo_count;
+  logic         [WB_FIFO_COUNT_W-1:0] wb_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // outputs
-  logic                            row_filtered_r;
-  row_t                            row_r;
-  logic                            frame_filtered_r;
-  logic      [          CTX_W-1:0] frame_ctx_r;
+  logic                               row_start_r;
+  row_t                               row_r;
+  wb_progress_t                       progress_r;
+  logic                               frame_filtered_r;
+  logic         [          CTX_W-1:0] frame_ctx_r;
 
   // ===========================================================================
   // Pipeline advance
@@ -140,20 +146,21 @@ module vtnr_filter
 
   // Only a line end adds to the queue, so the pipeline holds while a line end
   // waits at the tail and the queue is full.
-  assign tail         = side_r[SIDE_STAGES-1];
-  assign tail_valid   = side_valid_r[SIDE_STAGES-1];
-  assign advance      = !(tail_valid && tail.line_last && !wb_fifo_ready);
-  assign take         = advance && tail_valid;
+  assign tail          = side_r[SIDE_STAGES-1];
+  assign tail_valid    = side_valid_r[SIDE_STAGES-1];
+  assign advance       = !(tail_valid && tail.line_last && !wb_fifo_ready);
+  assign take          = advance && tail_valid;
 
-  assign o_beat_ready = advance;
+  assign o_beat_ready  = advance;
 
   // ===========================================================================
   // Input sideband
   // ===========================================================================
 
-  assign beat_block16 = i_ctx_table[i_beat.ctx].cfg.block16;
-  assign beat_height  = i_ctx_table[i_beat.ctx].cfg.height;
-  assign beat_weight  = i_ctx_table[i_beat.ctx].cfg.weight;
+  assign beat_block16  = i_ctx_table[i_beat.ctx].cfg.block16;
+  assign beat_height   = i_ctx_table[i_beat.ctx].cfg.height;
+  assign beat_blocks_y = i_ctx_table[i_beat.ctx].geom.blocks_y;
+  assign beat_weight   = i_ctx_table[i_beat.ctx].cfg.weight;
 
   // ring lines wrap at 48, so a block line can have a lower index than the
   // first line of its row
@@ -169,21 +176,22 @@ module vtnr_filter
   assign beat_y = (32'(i_beat.by) << (beat_block16 ? 4 : 3)) + 32'(block_line_full);
 
   always_comb begin
-    side_in            = '0;
-    side_in.ctx        = i_beat.ctx;
-    side_in.rowseq     = i_beat.rowseq;
-    side_in.line       = i_beat.line;
-    side_in.row_line   = i_beat.row_line;
-    side_in.bx         = i_beat.bx;
-    side_in.by         = i_beat.by;
-    side_in.block_line = block_line_full[BLOCK_LINE_W-1:0];
-    side_in.pair       = i_beat.pair;
-    side_in.block16    = beat_block16;
-    side_in.in_frame   = beat_y < 32'(beat_height);
-    side_in.line_last  = i_beat.line_last;
-    side_in.block_last = i_beat.block_last;
-    side_in.row_last   = i_beat.row_last;
-    side_in.frame_last = i_beat.frame_last;
+    side_in                = '0;
+    side_in.ctx            = i_beat.ctx;
+    side_in.rowseq         = i_beat.rowseq;
+    side_in.line           = i_beat.line;
+    side_in.row_line       = i_beat.row_line;
+    side_in.bx             = i_beat.bx;
+    side_in.by             = i_beat.by;
+    side_in.block_line     = block_line_full[BLOCK_LINE_W-1:0];
+    side_in.pair           = i_beat.pair;
+    side_in.block16        = beat_block16;
+    side_in.in_frame       = beat_y < 32'(beat_height);
+    side_in.line_last      = i_beat.line_last;
+    side_in.block_last     = i_beat.block_last;
+    side_in.row_last       = i_beat.row_last;
+    side_in.frame_last     = i_beat.frame_last;
+    side_in.row_frame_last = (i_beat.by == beat_blocks_y - 1'b1);
   end
 
   // ===========================================================================
@@ -278,8 +286,8 @@ module vtnr_filter
     entry.row.by         = tail.by;
     entry.row.rowseq     = tail.rowseq;
     entry.row.lb_line    = tail.row_line;
-    entry.row.frame_last = tail.frame_last;
-    entry.row_end        = tail.row_last && tail.block_last;
+    entry.row.frame_last = tail.row_frame_last;
+    entry.word_last      = tail.block_last;
     entry.frame_end      = tail.frame_last && tail.block_last;
     if (tail.block16) begin
       entry.word  = tail.bx[LB_WORD_W-1:0];
@@ -292,6 +300,7 @@ module vtnr_filter
         entry.wdata = {HALF_W'(0), half_word};
       end
     end
+    entry.row_first = (entry.word == '0) && (tail.block_line == '0);
   end
 
   // ===========================================================================
@@ -332,20 +341,28 @@ module vtnr_filter
   end
 
   // ===========================================================================
-  // Row and frame pulses
+  // Row start, progress and frame pulses
   // ===========================================================================
 
+  // Progress counts a word once its last block line leaves the queue. A read
+  // granted after that write returns the new word, because the line buffer
+  // serves requests in grant order.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      row_filtered_r   <= 1'b0;
+      row_start_r      <= 1'b0;
       row_r            <= '0;
+      progress_r       <= '0;
       frame_filtered_r <= 1'b0;
       frame_ctx_r      <= '0;
     end else begin
-      row_filtered_r   <= wb_pop && wb_head.row_end;
+      row_start_r      <= wb_pop && wb_head.row_first;
       frame_filtered_r <= wb_pop && wb_head.frame_end;
-      if (wb_pop && wb_head.row_end) begin
+      if (wb_pop && wb_head.row_first) begin
         row_r <= wb_head.row;
+      end
+      if (wb_pop && wb_head.word_last) begin
+        progress_r.rowseq        <= wb_head.row.rowseq;
+        progress_r.words_written <= STRIP_W'(wb_head.word) + 1'b1;
       end
       if (wb_pop && wb_head.frame_end) begin
         frame_ctx_r <= wb_head.row.ctx;
@@ -353,8 +370,9 @@ module vtnr_filter
     end
   end
 
-  assign o_row_filtered       = row_filtered_r;
+  assign o_row_start          = row_start_r;
   assign o_row                = row_r;
+  assign o_wb_progress        = progress_r;
   assign o_frame_filtered     = frame_filtered_r;
   assign o_frame_filtered_ctx = frame_ctx_r;
 
@@ -395,6 +413,21 @@ module vtnr_filter
   a_wb_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lb_req_valid && i_lb_req_ready |-> word_read);
+  a_progress_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_pop && wb_head.word_last && wb_head.word != '0 |->
+      wb_head.row.rowseq == progress_r.rowseq
+      && STRIP_W'(wb_head.word) == progress_r.words_written);
+  a_progress_next_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_pop && wb_head.word_last && wb_head.word == '0 && progress_r.words_written != '0 |->
+      wb_head.row.rowseq == progress_r.rowseq + 1'b1);
+  a_frame_last_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && tail.frame_last |-> tail.row_frame_last);
+  a_row_start_first_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_pop && wb_head.row_first |-> wb_head.word == '0 && wb_head.write);
   a_wb_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lb_req_valid && !i_lb_req_ready |=> o_lb_req_valid && $stable(

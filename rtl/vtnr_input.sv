@@ -38,7 +38,7 @@ module vtnr_input
     output lb_req_t                 o_lb_req,
     input  logic    [LINESEQ_W-1:0] i_emit_lines,
     input  logic    [LINESEQ_W-1:0] i_wo_lines,
-    input  logic                    i_px_emitted,
+    input  logic                    i_px_sent,
 
     // decimated lines to DRAM
     output logic                     o_dec_req_valid,
@@ -512,8 +512,9 @@ module vtnr_input
   assign ring_ok_next = (LINESEQ_W'(next_line_seq - i_emit_lines) < LINESEQ_W'(LB_LINES))
                      && (LINESEQ_W'(next_line_seq - i_wo_lines) < LINESEQ_W'(LB_LINES));
 
-  // pixels in flight, counted before the pixel of this cycle
-  assign inflight_base = inflight_r - 32'(i_px_emitted);
+  // pixels written and not yet sent at the output port, counted before the
+  // pixel of this cycle
+  assign inflight_base = inflight_r - 32'(i_px_sent);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -733,6 +734,13 @@ module vtnr_input
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // TREADY held low within a frame while the limit stops pixel writes
+  logic limit_stall;
+
+  assign limit_stall = (state_r == S_FRAME) && !inflight_ok_r && !o_s_tready;
+
+  c_limit_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) limit_stall);
   a_last_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {S_FRAME, S_FILL}) |-> (last_line_r == (y_r == frm_height_m1_r)));
@@ -749,6 +757,8 @@ module vtnr_input
   a_inflight_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_pixel |-> inflight_r < frm_limit_r);
+  a_inflight_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_px_sent |-> inflight_r != '0);
   a_lb_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     px_valid_r && px_word_end_r |-> lb_fifo_ready);

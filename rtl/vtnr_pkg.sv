@@ -408,6 +408,13 @@ package vtnr_pkg;
     logic [STRIP_W-1:0]  strips_read;
   } wo_progress_t;
 
+  // write-back progress: every word below words_written of row rowseq, and
+  // every word of earlier rows, has been written back
+  typedef struct packed {
+    logic [ROWSEQ_W-1:0] rowseq;
+    logic [STRIP_W-1:0]  words_written;
+  } wb_progress_t;
+
   // ===========================================================================
   // Tile cache
   // ===========================================================================

@@ -118,7 +118,7 @@ module vtnr_top
   logic                                      bsum_valid;
   logic                                      bsum_ready;
   logic         [     SUM_W-1:0]             bsum;
-  logic                                      px_emitted;
+  logic                                      px_sent;
   logic         [ LINESEQ_W-1:0]             emit_lines;
   logic         [ LINESEQ_W-1:0]             wo_lines;
 
@@ -158,12 +158,16 @@ module vtnr_top
   logic                                      beat_valid;
   logic                                      beat_ready;
   pix_beat_t                                 beat;
-  logic                                      row_filtered;
-  row_t                                      row_filtered_info;
+  logic                                      row_start;
+  row_t                                      row_start_info;
+  wb_progress_t                              wb_progress;
   logic                                      frame_filtered;
   logic         [     CTX_W-1:0]             frame_filtered_ctx;
-  logic                                      frame_emitted;
-  logic         [     CTX_W-1:0]             frame_emitted_ctx;
+  logic                                      px_valid;
+  logic                                      px_ready;
+  px_t                                       px;
+  logic                                      frame_sent;
+  logic         [     CTX_W-1:0]             frame_sent_ctx;
   wo_progress_t                              wo_progress;
 
   // line buffer
@@ -291,8 +295,8 @@ module vtnr_top
       .i_scene_cut         (scene_cut),
       .i_frame_filtered    (frame_filtered),
       .i_frame_filtered_ctx(frame_filtered_ctx),
-      .i_frame_emitted     (frame_emitted),
-      .i_frame_emitted_ctx (frame_emitted_ctx),
+      .i_frame_emitted     (frame_sent),
+      .i_frame_emitted_ctx (frame_sent_ctx),
       .i_rd_issue          (rd_issue),
       .i_rd_issue_slot     (rd_issue_slot),
       .i_rd_done           (rd_done),
@@ -406,7 +410,7 @@ module vtnr_top
       .o_lb_req         (lb_req[LB_IN_WR]),
       .i_emit_lines     (emit_lines),
       .i_wo_lines       (wo_lines),
-      .i_px_emitted     (px_emitted),
+      .i_px_sent        (px_sent),
       .o_dec_req_valid  (wr_req_valid[WR_DEC]),
       .i_dec_req_ready  (wr_req_ready[WR_DEC]),
       .o_dec_req        (wr_req[WR_DEC]),
@@ -680,33 +684,62 @@ module vtnr_top
       .o_lb_req_valid      (lb_req_valid[LB_WB_WR]),
       .i_lb_req_ready      (lb_req_ready[LB_WB_WR]),
       .o_lb_req            (lb_req[LB_WB_WR]),
-      .o_row_filtered      (row_filtered),
-      .o_row               (row_filtered_info),
+      .o_row_start         (row_start),
+      .o_row               (row_start_info),
+      .o_wb_progress       (wb_progress),
       .o_frame_filtered    (frame_filtered),
       .o_frame_filtered_ctx(frame_filtered_ctx)
   );
 
   vtnr_emitter u_emitter (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_ctx_table        (ctx_table),
-      .i_row_valid        (row_filtered),
-      .i_row              (row_filtered_info),
-      .o_lb_req_valid     (lb_req_valid[LB_EMIT_RD]),
-      .i_lb_req_ready     (lb_req_ready[LB_EMIT_RD]),
-      .o_lb_req           (lb_req[LB_EMIT_RD]),
-      .i_lb_rsp_valid     (lb_rsp_valid[LB_EMIT_RD]),
-      .i_lb_rsp_data      (lb_rsp_data),
-      .o_m_tvalid         (o_m_axis_tvalid),
-      .i_m_tready         (i_m_axis_tready),
-      .o_m_tdata          (o_m_axis_tdata),
-      .o_m_tuser          (o_m_axis_tuser),
-      .o_m_tlast          (o_m_axis_tlast),
-      .o_px_emitted       (px_emitted),
-      .o_lines_released   (emit_lines),
-      .o_frame_emitted    (frame_emitted),
-      .o_frame_emitted_ctx(frame_emitted_ctx)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx_table     (ctx_table),
+      .i_row_valid     (row_start),
+      .i_row           (row_start_info),
+      .i_wb_progress   (wb_progress),
+      .o_lb_req_valid  (lb_req_valid[LB_EMIT_RD]),
+      .i_lb_req_ready  (lb_req_ready[LB_EMIT_RD]),
+      .o_lb_req        (lb_req[LB_EMIT_RD]),
+      .i_lb_rsp_valid  (lb_rsp_valid[LB_EMIT_RD]),
+      .i_lb_rsp_data   (lb_rsp_data),
+      .o_px_valid      (px_valid),
+      .i_px_ready      (px_ready),
+      .o_px            (px),
+      .o_lines_released(emit_lines)
   );
+
+  // ===========================================================================
+  // Video out
+  // ===========================================================================
+
+  logic             px_sent_r;
+  logic             frame_sent_r;
+  logic [CTX_W-1:0] frame_sent_ctx_r;
+
+  assign o_m_axis_tvalid = px_valid;
+  assign px_ready        = i_m_axis_tready;
+  assign o_m_axis_tdata  = px.data;
+  assign o_m_axis_tuser  = px.sof;
+  assign o_m_axis_tlast  = px.eol;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      px_sent_r        <= 1'b0;
+      frame_sent_r     <= 1'b0;
+      frame_sent_ctx_r <= '0;
+    end else begin
+      px_sent_r    <= px_valid && px_ready;
+      frame_sent_r <= px_valid && px_ready && px.eof;
+      if (px_valid && px_ready && px.eof) begin
+        frame_sent_ctx_r <= px.ctx;
+      end
+    end
+  end
+
+  assign px_sent        = px_sent_r;
+  assign frame_sent     = frame_sent_r;
+  assign frame_sent_ctx = frame_sent_ctx_r;
 
   // ===========================================================================
   // Assertions
@@ -737,8 +770,8 @@ module vtnr_top
       o_m_axis_tlast
   ));
 
-  // Frames leave in the order their first rows are filtered, so a queue of
-  // context tags taken from those rows names the frame at the output.
+  // Frames leave in the order their first rows start write-back, so a queue
+  // of context tags taken from those rows names the frame at the output.
   logic [NUM_CTX-1:0][CTX_W-1:0] out_ctx_q;
   logic [  CTX_W-1:0]            out_ctx_wr_r;
   logic [  CTX_W-1:0]            out_ctx_rd_r;
@@ -754,7 +787,7 @@ module vtnr_top
   logic                          out_frame_last;
 
   assign out_take       = o_m_axis_tvalid && i_m_axis_tready;
-  assign out_row_first  = row_filtered && (row_filtered_info.by == '0);
+  assign out_row_first  = row_start && (row_start_info.by == '0);
   assign out_ctx        = out_ctx_q[out_ctx_rd_r];
   assign out_width      = ctx_table[out_ctx].cfg.width;
   assign out_height     = ctx_table[out_ctx].cfg.height;
@@ -791,7 +824,7 @@ module vtnr_top
 
   always_ff @(posedge i_clk) begin
     if (out_row_first) begin
-      out_ctx_q[out_ctx_wr_r] <= row_filtered_info.ctx;
+      out_ctx_q[out_ctx_wr_r] <= row_start_info.ctx;
     end
   end
 
@@ -807,9 +840,15 @@ module vtnr_top
   a_video_out_tlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axis_tvalid |-> o_m_axis_tlast == (out_x_r == out_width - 1'b1));
-  a_video_out_frame_emitted :
+  a_video_out_frame_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_take && out_frame_last |=> frame_emitted && frame_emitted_ctx == out_ctx_done_r);
+    out_take && out_frame_last |=> frame_sent && frame_sent_ctx == out_ctx_done_r);
+  a_video_out_px_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_take |=> px_sent);
+  a_video_out_frame_sent_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_sent |-> $past(
+      out_take && out_frame_last
+  ));
 
   // AXI4 bursts outstanding
   logic [RD_COUNT_W-1:0] rd_outstanding_r;
