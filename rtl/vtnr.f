@@ -58,4 +58,10 @@ rtl/vtnr_blend.sv
 rtl/vtnr_filter.sv
 rtl/vtnr_emitter.sv
 rtl/vtnr_stats.sv
+rtl/vtnr_spatial_pkg.sv
+rtl/vtnr_spatial_ctrl.sv
+rtl/vtnr_spatial_store.sv
+rtl/vtnr_spatial_window.sv
+rtl/vtnr_spatial_shape.sv
+rtl/vtnr_spatial.sv
 rtl/vtnr_top.sv
