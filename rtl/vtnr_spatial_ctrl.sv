@@ -384,7 +384,32 @@ module vtnr_spatial_ctrl
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  localparam int unsigned BOUND_W = SIZE_W + 2;
+
   logic [WORD_ADDR_W-1:0] read_word_r;
+  logic                   ending_r;
+  logic [    BOUND_W-1:0] ending_cycles_r;
+  logic [    BOUND_W-1:0] ending_limit_r;
+
+  // advance cycles from the take of a frame's last pixel to its last output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ending_r        <= 1'b0;
+      ending_cycles_r <= '0;
+      ending_limit_r  <= '0;
+    end else if (take && i_px_eof) begin
+      ending_r        <= 1'b1;
+      ending_cycles_r <= '0;
+      ending_limit_r  <= (BOUND_W'(wr_width_r) << 1) + BOUND_W'(2);
+    end else if (ending_r) begin
+      if (o_out.valid && o_out.eof) begin
+        ending_r <= 1'b0;
+      end
+      if (i_advance) begin
+        ending_cycles_r <= ending_cycles_r + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (o_rd_en) begin
@@ -430,6 +455,10 @@ module vtnr_spatial_ctrl
     owed_r == OWED_LINE_END |-> cons_c_r == '0);
   a_owed_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r != '0 |-> cons_c_r <= ONE);
+  a_complete_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ending_r |-> ending_cycles_r < ending_limit_r);
+  a_one_ending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_px_eof |-> !ending_r);
   a_frames_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= FRAMES_MAX);
   a_sent_counted :
