@@ -710,36 +710,25 @@ module vtnr_top
   );
 
   // ===========================================================================
-  // Video out
+  // Spatial filter and video out
   // ===========================================================================
 
-  logic             px_sent_r;
-  logic             frame_sent_r;
-  logic [CTX_W-1:0] frame_sent_ctx_r;
-
-  assign o_m_axis_tvalid = px_valid;
-  assign px_ready        = i_m_axis_tready;
-  assign o_m_axis_tdata  = px.data;
-  assign o_m_axis_tuser  = px.sof;
-  assign o_m_axis_tlast  = px.eol;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      px_sent_r        <= 1'b0;
-      frame_sent_r     <= 1'b0;
-      frame_sent_ctx_r <= '0;
-    end else begin
-      px_sent_r    <= px_valid && px_ready;
-      frame_sent_r <= px_valid && px_ready && px.eof;
-      if (px_valid && px_ready && px.eof) begin
-        frame_sent_ctx_r <= px.ctx;
-      end
-    end
-  end
-
-  assign px_sent        = px_sent_r;
-  assign frame_sent     = frame_sent_r;
-  assign frame_sent_ctx = frame_sent_ctx_r;
+  vtnr_spatial u_spatial (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx_table     (ctx_table),
+      .i_px_valid      (px_valid),
+      .o_px_ready      (px_ready),
+      .i_px            (px),
+      .o_m_tvalid      (o_m_axis_tvalid),
+      .i_m_tready      (i_m_axis_tready),
+      .o_m_tdata       (o_m_axis_tdata),
+      .o_m_tuser       (o_m_axis_tuser),
+      .o_m_tlast       (o_m_axis_tlast),
+      .o_px_sent       (px_sent),
+      .o_frame_sent    (frame_sent),
+      .o_frame_sent_ctx(frame_sent_ctx)
+  );
 
   // ===========================================================================
   // Assertions
