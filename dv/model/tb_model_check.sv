@@ -99,6 +99,7 @@ module tb_model_check;
             f.events);
     dump_array(fd, "stored", f.stored_pix);
     dump_array(fd, "out", f.out_pix);
+    dump_array(fd, "blend", f.blend_pix);
     dump_array(fd, "dec", f.dec);
     $fwrite(fd, "valid");
     foreach (f.field_valid[b]) $fwrite(fd, " %0d", f.field_valid[b]);
@@ -132,9 +133,11 @@ module tb_model_check;
     fd                       = open_dump({name, ".txt"});
     $fwrite(fd, "run width %0d height %0d depth %0d block16 %0d hist %0d weight %0d range %0d ",
             width, height, depth, cfg.block16, cfg.hist_depth, cfg.weight, cfg.search_range);
-    $fwrite(fd, "penalty %0d excl %0d cut %0d estimators %0d base %0d step %0d\n", cfg.penalty,
+    $fwrite(fd, "penalty %0d excl %0d cut %0d estimators %0d base %0d step %0d ", cfg.penalty,
             cfg.excl_mult, cfg.cut_fraction, estimators, cfg.slot_base[0],
             cfg.slot_base[1] - cfg.slot_base[0]);
+    $fwrite(fd, "spatial %0d strength %0d threshold %0d gain %0d\n", cfg.sp_enable,
+            cfg.sp_strength, cfg.sp_threshold, cfg.sp_gain);
 
     // one failed byte each in the frame, decimated or field region of a slot,
     // listed for the replay
@@ -326,34 +329,108 @@ module tb_model_check;
   endtask
 
   // ===========================================================================
+  // Spatial filter
+  // ===========================================================================
+
+  // Settings with the extremes first, then random ones, each on one frame of
+  // the phantom. A line per setting, then the output, direction and edge
+  // weight of every pixel.
+  task automatic run_spatial(string name);
+    vtnr_model_frame   image;
+    vtnr_model::spatial_t result;
+    int                fd;
+    int unsigned       full = (1 << depth) - 1;
+    int unsigned       strength  [$] = '{256, 0, 256, 256, 256, 256, 128, 1, 255, 256};
+    int unsigned       threshold [$] = '{64, 64, 0, 65535, 0, 0, full / 8, 0, 1, 262143};
+    int unsigned       gain      [$] = '{16, 255, 0, 255, 255, 1, 64, 255, 128, 255};
+
+    // a one-pixel line of the 16-bit phantoms stands 35,000 above or below its field
+    if (depth == 16) begin
+      strength.push_back(256);
+      threshold.push_back(2000);
+      gain.push_back(16);
+    end
+    repeat (6) begin
+      strength.push_back($urandom_range(0, 3) == 0 ? 256 : $urandom_range(0, 256));
+      threshold.push_back($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, full));
+      gain.push_back($urandom_range(0, 3) == 0 ? 255 : $urandom_range(0, 255));
+    end
+
+    fd = open_dump({name, ".txt"});
+    foreach (strength[s]) begin
+      image = image_of(s % frames);
+      $fwrite(fd, "setting frame %0d strength %0d threshold %0d gain %0d\n", s % frames,
+              strength[s], threshold[s] & 32'hFFFF, gain[s]);
+      for (int item = 0; item < 3; item++) begin
+        $fwrite(fd, "%s", item == 0 ? "out" : (item == 1 ? "direction" : "weight"));
+        for (int y = 0; y < int'(height); y++) begin
+          for (int x = 0; x < int'(width); x++) begin
+            result = vtnr_model::spatial_pixel(image.stored_pix, width, height, x, y, strength[s],
+                                               threshold[s] & 32'hFFFF, gain[s]);
+            $fwrite(fd, " %0d", item == 0 ? result.value :
+                    (item == 1 ? result.direction : result.weight));
+          end
+        end
+        $fwrite(fd, "\n");
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic vtnr_model_cfg spatial_cfg(bit block16, int unsigned threshold,
+                                                int unsigned gain);
+    vtnr_model_cfg cfg = make_cfg(block16, 5, 256);
+    cfg.sp_enable    = 1'b1;
+    cfg.sp_threshold = threshold;
+    cfg.sp_gain      = gain;
+    return cfg;
+  endfunction
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
   initial begin
     vtnr_model_cfg cfg;
+    string         spatial_runs = "";
+    int unsigned   threshold;
 
     if (!$value$plusargs("case=%s", case_path)) $fatal(1, "+case=<phantom.hex> is required");
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "+out=<directory> is required");
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("spatial=%s", spatial_runs));
     process::self().srandom(seed);
 
     read_case();
-    cfg = make_cfg(1'b1, 5, 256);
-    run_clean("clean16", cfg);
-    run_clean("clean8", make_cfg(1'b0, 3, 160));
-    run_clean("single", make_cfg(1'b1, 1, 256));
-    run_clean("motion", cfg, 1'b1);
-    cfg              = make_cfg(1'b0, 4, 200);
-    cfg.search_range = 6;
-    cfg.penalty      = 3;
-    cfg.excl_mult    = 24;
-    cfg.cut_fraction = 64;
-    run_clean("motion8", cfg, 1'b1);
-    run_clean("errors8", cfg, 1'b1, 6);
-    run_clean("errors16", make_cfg(1'b1, 5, 256), 1'b1, 6);
-    run_shapes("shapes", seed[0]);
-    run_warp("warp");
-    run_median("median");
+    if (!$test$plusargs("spatial_only")) begin
+      cfg = make_cfg(1'b1, 5, 256);
+      run_clean("clean16", cfg);
+      run_clean("clean8", make_cfg(1'b0, 3, 160));
+      run_clean("single", make_cfg(1'b1, 1, 256));
+      run_clean("motion", cfg, 1'b1);
+      cfg              = make_cfg(1'b0, 4, 200);
+      cfg.search_range = 6;
+      cfg.penalty      = 3;
+      cfg.excl_mult    = 24;
+      cfg.cut_fraction = 64;
+      run_clean("motion8", cfg, 1'b1);
+      run_clean("errors8", cfg, 1'b1, 6);
+      run_clean("errors16", make_cfg(1'b1, 5, 256), 1'b1, 6);
+      run_shapes("shapes", seed[0]);
+      run_warp("warp");
+      run_median("median");
+    end
+
+    // filter settings of the figures, the threshold at 32 for 8 bits
+    threshold = 32 << (depth - 8);
+    if (spatial_runs != "") run_spatial("spatial");
+    if (spatial_runs == "motion") begin
+      run_clean("spatial_motion16", spatial_cfg(1'b1, threshold, 64), 1'b1);
+      run_clean("spatial_motion8", spatial_cfg(1'b0, threshold, 64), 1'b1);
+    end else if (spatial_runs == "edge") begin
+      run_clean("spatial_edge", spatial_cfg(1'b1, threshold, 64));
+      run_clean("spatial_edge_gain0", spatial_cfg(1'b1, threshold, 0));
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else begin

@@ -733,6 +733,80 @@ module tb_model_scenarios;
   endtask
 
   // ===========================================================================
+  // Spatial filter
+  // ===========================================================================
+
+  // A one-pixel vertical line of 200 on a field of 50, identical in every
+  // frame, so the blend returns it unchanged. Along the line k is 256 and
+  // the line is kept. With GAIN 0 the binomial gives the line
+  // (50 x 256 + 150 x 96 + 128) >> 8 = 106 and its neighbours 88, and at
+  // STRENGTH 128 the line is 200 + floor(-11904 / 256) = 153.
+  task automatic spatial_settings();
+    vtnr_model_cfg   cfg = base_cfg();
+    vtnr_model       model;
+    vtnr_model_frame f;
+    image_t          image = new[SIZE * SIZE];
+    int unsigned     line_x = 20;
+    int unsigned     want_line [6] = '{200, 106, 153, 153, 200, 200};
+    int unsigned     want_side [6] = '{50, 88, 69, 69, 50, 50};
+    int unsigned     row;
+
+    scenario = "spatial";
+    foreach (image[i]) image[i] = i % SIZE == line_x ? 200 : 50;
+    cfg.hist_depth   = 3;
+    cfg.sp_enable    = 1'b1;
+    cfg.sp_threshold = 0;
+    model            = start(cfg);
+    for (int n = 0; n < 6; n++) begin
+      // frame 1 GAIN 0, frame 2 STRENGTH 128, frame 3 STRENGTH 257 refused,
+      // frame 4 ENABLE clear, frame 5 STRENGTH 0
+      if (n > 0) begin
+        if (n == 1) cfg.sp_gain = 0;
+        if (n == 2) cfg.sp_strength = 128;
+        if (n == 3) cfg.sp_strength = 257;
+        if (n == 4) begin
+          cfg.sp_strength = 256;
+          cfg.sp_enable   = 1'b0;
+        end
+        if (n == 5) begin
+          cfg.sp_strength = 0;
+          cfg.sp_enable   = 1'b1;
+        end
+        model.write_live(cfg);
+        model.write_commit();
+      end
+      send_frame(model, image, SIZE, SIZE);
+      f = pop(model);
+      expect_int($sformatf("frame %0d refused", n), model.last_commit_refused(), n == 3);
+      expect_int($sformatf("frame %0d events", n), f.events, n == 3 ? 7'h21 : 7'h01);
+      expect_int($sformatf("frame %0d references", n), f.num_refs, n < 2 ? n : 2);
+      for (int y = 0; y < SIZE; y += 21) begin
+        row = y * SIZE;
+        expect_int($sformatf("frame %0d line %0d", n, y), f.out_pix[row+line_x], want_line[n]);
+        expect_int($sformatf("frame %0d left of line %0d", n, y), f.out_pix[row+line_x-1],
+                   want_side[n]);
+        expect_int($sformatf("frame %0d right of line %0d", n, y), f.out_pix[row+line_x+1],
+                   want_side[n]);
+        expect_int($sformatf("frame %0d field %0d", n, y), f.out_pix[row+40], 50);
+        expect_int($sformatf("frame %0d before the filter %0d", n, y), f.blend_pix[row+line_x],
+                   200);
+      end
+    end
+
+    // every field at its largest, and STRENGTH past 9 bits wraps to 256
+    cfg.sp_strength  = 32'h300;
+    cfg.sp_threshold = 32'hFFFF;
+    cfg.sp_gain      = 32'hFF;
+    model.write_live(cfg);
+    model.write_commit();
+    send_frame(model, image, SIZE, SIZE);
+    f = pop(model);
+    expect_int("largest fields refused", model.last_commit_refused(), 0);
+    expect_int("STRENGTH wrapped", f.cfg.sp_strength, 256);
+    expect_int("line at the largest threshold", f.out_pix[line_x], 106);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -752,6 +826,7 @@ module tb_model_scenarios;
     lost_v1();
     failed_availability();
     failed_slot_band();
+    spatial_settings();
 
     if (errors == 0) begin
       $display("TEST PASSED");

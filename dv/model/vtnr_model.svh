@@ -76,6 +76,14 @@ class vtnr_model;
     longint unsigned slot_size;
   } geom_t;
 
+  // one pixel of the spatial filter
+  typedef struct {
+    int unsigned value;
+    int          direction;
+    int unsigned contrast;
+    int unsigned weight;
+  } spatial_t;
+
   // inclusive pixel rectangle, empty when x0 > x1 or y0 > y1
   typedef struct {
     int x0;
@@ -203,6 +211,9 @@ class vtnr_model;
     live.cut_fraction &= 32'hFF;
     live.penalty &= 32'hFF;
     live.weight &= 32'h1FF;
+    live.sp_strength &= 32'h1FF;
+    live.sp_threshold &= 32'hFFFF;
+    live.sp_gain &= 32'hFF;
     foreach (live.slot_base[s]) live.slot_base[s] &= 64'hFF_FFFF_F000;
   endfunction
 
@@ -450,6 +461,95 @@ class vtnr_model;
   endfunction
 
   // ===========================================================================
+  // Spatial filter
+  // ===========================================================================
+
+  static function int unsigned spatial_sample(ref shortint unsigned q[], input int width,
+                                              input int height, input int x, input int y);
+    return q[clamp(y, 0, height - 1)*width+clamp(x, 0, width - 1)];
+  endfunction
+
+  // Direction 0 is horizontal, 1 the rising diagonal, 2 vertical and 3 the
+  // falling diagonal. Negative values are floored by the arithmetic shifts.
+  static function spatial_t spatial_pixel(ref shortint unsigned q[], input int width,
+                                          input int height, input int x, input int y,
+                                          input int unsigned strength,
+                                          input int unsigned threshold, input int unsigned gain);
+    spatial_t   result;
+    int         step_x        [4] = '{1, 1, 0, 1};
+    int         step_y        [4] = '{0, -1, 1, 1};
+    int         binomial      [5] = '{1, 4, 6, 4, 1};
+    int         taps          [5];
+    int         activity      [4];
+    int         line_mean     [4];
+    int         iso_sum;
+    int         iso_mean;
+    int         least;
+    int         most;
+    int         excess;
+    int         shaped;
+    int         centre;
+
+    // activities and directional means
+    for (int d = 0; d < 4; d++) begin
+      for (int n = -2; n <= 2; n++)
+        taps[n+2] = spatial_sample(q, width, height, x + n * step_x[d], y + n * step_y[d]);
+      activity[d] = 0;
+      for (int n = 0; n < 4; n++)
+        activity[d] += taps[n+1] > taps[n] ? taps[n+1] - taps[n] : taps[n] - taps[n+1];
+      line_mean[d] = (taps[0] + 2 * taps[1] + 2 * taps[2] + 2 * taps[3] + taps[4] + 4) >>> 3;
+    end
+
+    // isotropic mean
+    iso_sum = 0;
+    for (int j = -2; j <= 2; j++)
+      for (int i = -2; i <= 2; i++)
+        iso_sum += binomial[i+2] * binomial[j+2] * spatial_sample(q, width, height, x + i, y + j);
+    iso_mean = (iso_sum + 128) >>> 8;
+
+    // direction and contrast, ties to the earlier direction
+    result.direction = 0;
+    least = activity[0];
+    most = activity[0];
+    for (int d = 1; d < 4; d++) begin
+      if (activity[d] < least) begin
+        least = activity[d];
+        result.direction = d;
+      end
+      if (activity[d] > most) most = activity[d];
+    end
+    result.contrast = most - least;
+
+    // edge weight
+    excess = int'(result.contrast) - int'(threshold);
+    if (excess < 0) excess = 0;
+    if (excess > 4096) excess = 4096;
+    result.weight = (excess * gain) >> 4;
+    if (result.weight > 256) result.weight = 256;
+
+    // shaped value and output
+    shaped = iso_mean + (((line_mean[result.direction] - iso_mean) * int'(result.weight) + 128) >>> 8);
+    centre = spatial_sample(q, width, height, x, y);
+    result.value = centre + (((shaped - centre) * int'(strength) + 128) >>> 8);
+    return result;
+  endfunction
+
+  static function void spatial_frame(ref shortint unsigned q[], input int unsigned width,
+                                     input int unsigned height, input int unsigned strength,
+                                     input int unsigned threshold, input int unsigned gain,
+                                     output shortint unsigned filtered[]);
+    spatial_t result;
+
+    filtered = new[width * height];
+    for (int y = 0; y < int'(height); y++) begin
+      for (int x = 0; x < int'(width); x++) begin
+        result = spatial_pixel(q, width, height, x, y, strength, threshold, gain);
+        filtered[y*width+x] = shortint'(result.value);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Start of frame
   // ===========================================================================
 
@@ -550,6 +650,7 @@ class vtnr_model;
     if (cfg.search_range < 4 || cfg.search_range > 16) return 1'b0;
     if (cfg.hist_depth < 1 || cfg.hist_depth > 5) return 1'b0;
     if (cfg.weight > 256) return 1'b0;
+    if (cfg.sp_strength > 256) return 1'b0;
 
     g = geom_of(cfg);
     for (int i = 0; i < NUM_SLOTS; i++) begin
@@ -616,6 +717,10 @@ class vtnr_model;
     compute_dec(f, g);
     apply_write_errors(f, g);
     filter_frame(f, g);
+    f.blend_pix = f.out_pix;
+    if (f.cfg.sp_enable)
+      spatial_frame(f.blend_pix, g.width, g.height, f.cfg.sp_strength, f.cfg.sp_threshold,
+                    f.cfg.sp_gain, f.out_pix);
     f.events[EV_FRAME_DONE] = 1'b1;
   endfunction
 

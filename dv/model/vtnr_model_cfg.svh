@@ -14,6 +14,10 @@ class vtnr_model_cfg;
   int unsigned     cut_fraction     = 128;
   int unsigned     penalty          = 0;
   int unsigned     weight           = 256;
+  bit              sp_enable        = 1'b0;
+  int unsigned     sp_strength      = 256;
+  int unsigned     sp_threshold     = 64;
+  int unsigned     sp_gain          = 16;
   longint unsigned slot_base   [6];
 
   function vtnr_model_cfg copy();
@@ -28,6 +32,10 @@ class vtnr_model_cfg;
     other.cut_fraction = cut_fraction;
     other.penalty      = penalty;
     other.weight       = weight;
+    other.sp_enable    = sp_enable;
+    other.sp_strength  = sp_strength;
+    other.sp_threshold = sp_threshold;
+    other.sp_gain      = sp_gain;
     other.slot_base    = slot_base;
     return other;
   endfunction

@@ -23,6 +23,7 @@ class vtnr_model_frame;
   // ===========================================================================
 
   shortint unsigned        out_pix         [ ];
+  shortint unsigned        blend_pix       [ ];  // before the spatial filter
   shortint unsigned        stored_pix      [ ];
   shortint unsigned        dec             [ ];
 

@@ -400,7 +400,8 @@ def check_case(path, seed, binary):
     out_dir = binary.parent.parent / "check" / path.stem
     out_dir.mkdir(parents=True, exist_ok=True)
     if not check(execute([str(binary), "+verilator+rand+reset+2", f"+seed={seed}", f"+case={path}",
-                          f"+out={out_dir}"], path), f"{path.name}: driver run"):
+                          f"+out={out_dir}", *spatial_args(path.stem)], path),
+                 f"{path.name}: driver run"):
         return
     with open(path, encoding="ascii") as handle:
         lines = handle.read().split("\n")
@@ -410,7 +411,7 @@ def check_case(path, seed, binary):
     stored = phantom & ((1 << header["depth"]) - 1)
 
     beats = out_dir / "shapes_beats.txt"
-    for name in RUNS:
+    for name in RUNS if path.stem not in SPATIAL_ONLY else ():
         tag, dump = f"{path.stem}/{name}", out_dir / f"{name}.txt"
         if not check(dump.exists() and (name != "shapes" or beats.exists()),
                      f"{tag}: dump missing"):
@@ -436,6 +437,8 @@ def check_case(path, seed, binary):
             check_motion_chain(tag, run_header, frames, stored)
         if SPECKLE_CASES.get(path.stem, (None, None))[1] == name:
             check_speckle(f"{tag} speckle", phantom, frames, SPECKLE_CASES[path.stem][0])
+    if path.stem in SPATIAL_CASES:
+        check_spatial_case(path.stem, out_dir, stored)
 
 def main():
     parser = argparse.ArgumentParser(description="Recompute the reference model's results.")
@@ -460,6 +463,126 @@ def main():
                     check_case(path, args.seed + index, binary)
     print(f"{COUNT['passed']} passed, {COUNT['failed']} failed")
     return 0 if COUNT["failed"] == 0 else 1
+
+# =============================================================================
+# Spatial filter
+# =============================================================================
+
+SPATIAL_CASES = {"speckle_motion": "motion", "edge_speckle8": "edge", "edge_speckle16": "edge",
+                 "thin_lines8": "lines", "thin_lines16": "lines"}
+SPATIAL_ONLY = ("edge_speckle8", "edge_speckle16", "thin_lines8", "thin_lines16")
+SPATIAL_DIRECTIONS = ((1, 0), (1, -1), (0, 1), (1, 1))
+SPATIAL_SPECKLE_TARGET = 1.3
+SPATIAL_EDGE_LIMIT = 1.0
+
+def spatial_args(stem):
+    return ([f"+spatial={SPATIAL_CASES[stem]}"] if stem in SPATIAL_CASES else []) \
+        + (["+spatial_only"] if stem in SPATIAL_ONLY else [])
+
+def spatial_filter(q, strength, threshold, gain):
+    """Output, direction and edge weight of every pixel, with floor divisions."""
+    height, width = q.shape
+    yy, xx = np.mgrid[0:height, 0:width]
+
+    def at(dx, dy):
+        return q[np.clip(yy + dy, 0, height - 1), np.clip(xx + dx, 0, width - 1)]
+
+    taps = np.array([1, 4, 6, 4, 1])
+    iso = (sum(taps[i + 2] * taps[j + 2] * at(i, j) for i in range(-2, 3) for j in range(-2, 3))
+           + 128) // 256
+    lines = [[at(n * dx, n * dy) for n in range(-2, 3)] for dx, dy in SPATIAL_DIRECTIONS]
+    activity = np.array([sum(np.abs(s[n + 1] - s[n]) for n in range(4)) for s in lines])
+    means = np.array([(s[0] + 2 * (s[1] + s[2] + s[3]) + s[4] + 4) // 8 for s in lines])
+    direction = np.argmin(activity, axis=0)
+    excess = np.clip(activity.max(axis=0) - activity.min(axis=0) - threshold, 0, 4096)
+    weight = np.minimum(256, excess * gain // 16)
+    along = np.take_along_axis(means, direction[None], axis=0)[0]
+    shaped = iso + ((along - iso) * weight + 128) // 256
+    return q + ((shaped - q) * strength + 128) // 256, direction, weight
+
+def edge_width(image):
+    """10% to 90% width of the rising step across the columns, rows averaged."""
+    profile = image[4:-4].mean(axis=0)
+    width = len(profile)
+    low, high = profile[4:width // 2 - 8].mean(), profile[width // 2 + 8:-4].mean()
+
+    def crossing(fraction):
+        level = low + fraction * (high - low)
+        i = int(np.argmax(profile >= level))
+        return i - 1 + (level - profile[i - 1]) / (profile[i] - profile[i - 1])
+
+    return crossing(0.9) - crossing(0.1)
+
+def region_ratios(before, after, frame):
+    """Standard deviation before the filter over that after it, per uniform region."""
+    height, width = before.shape
+    levels = make_phantoms.region_levels(width, height, frame, frame // 2)
+    ratios = []
+    for level in np.unique(levels):
+        inside = ndimage.binary_erosion(levels == level, iterations=3)
+        if inside.sum() >= 64:
+            ratios.append(before[inside].std() / max(after[inside].std(), 1e-9))
+    return ratios
+
+def check_spatial_case(stem, out_dir, stored):
+    """Every setting against NumPy, then the filtered runs and their figures."""
+    path = out_dir / "spatial.txt"
+    if not check(path.exists(), f"{stem}/spatial: dump missing"):
+        return
+    with open(path, encoding="ascii") as handle:
+        rows = [line.split() for line in handle if line.strip()]
+    check(len(rows) > 0 and len(rows) % 4 == 0, f"{stem}/spatial: {len(rows)} lines")
+    for setting, *maps in zip(rows[0::4], rows[1::4], rows[2::4], rows[3::4]):
+        values = pairs(setting[1:])
+        got = dict(zip(("out", "direction", "weight"), (np.array(m[1:], np.int64) for m in maps)))
+        want = spatial_filter(stored[values["frame"]], values["strength"], values["threshold"],
+                              values["gain"])
+        compare(f"{stem}/spatial {' '.join(setting[1:])}", got,
+                dict(zip(("out", "direction", "weight"), want)))
+
+    runs = {"motion": ("spatial_motion16", "spatial_motion8"),
+            "edge": ("spatial_edge", "spatial_edge_gain0")}.get(SPATIAL_CASES[stem], ())
+    widths = {}
+    for name in runs:
+        tag, dump = f"{stem}/{name}", out_dir / f"{name}.txt"
+        if not check(dump.exists(), f"{tag}: dump missing"):
+            continue
+        header, frames = read_run(dump)
+        shape = (header["height"], header["width"])
+        compare_frames(tag, frames, [{"out": spatial_filter(
+            f["blend"].reshape(shape), header["strength"], header["threshold"],
+            header["gain"])[0]} for f in frames])
+
+        # figures on the frames with four references
+        before = [f["blend"].reshape(shape) for f in frames[4:]]
+        after = [f["out"].reshape(shape) for f in frames[4:]]
+        if not check(len(before) > 0, f"{tag}: no frame with four references"):
+            continue
+        settings = f"threshold {header['threshold']} gain {header['gain']}"
+        if name.startswith("spatial_motion"):
+            ratios = [r for n, (b, a) in enumerate(zip(before, after), 4)
+                      for r in region_ratios(b, a, n)]
+            if check(len(ratios) > 0, f"{tag}: no region to measure"):
+                print(f"{tag}: filter lowers the deviation by {min(ratios):.2f} at least, "
+                      f"{np.mean(ratios):.2f} on average ({settings})")
+                check(min(ratios) >= SPATIAL_SPECKLE_TARGET, f"{tag}: deviation falls by "
+                      f"{min(ratios):.2f}, target {SPATIAL_SPECKLE_TARGET}")
+        else:
+            widths[name] = np.mean([edge_width(a) - edge_width(b) for b, a in zip(before, after)])
+            print(f"{tag}: edge widened by {widths[name]:.2f} pixels ({settings})")
+    if len(widths) == 2:
+        check(widths["spatial_edge"] <= SPATIAL_EDGE_LIMIT, f"{stem}: edge widened by "
+              f"{widths['spatial_edge']:.2f} pixels, limit {SPATIAL_EDGE_LIMIT}")
+        check(widths["spatial_edge_gain0"] > SPATIAL_EDGE_LIMIT, f"{stem}: edge at GAIN 0 "
+              f"widened by {widths['spatial_edge_gain0']:.2f} pixels, not past the limit")
+
+    # the filter leaves the frame before it unchanged
+    plain, filtered = out_dir / "motion.txt", out_dir / "spatial_motion16.txt"
+    if SPATIAL_CASES[stem] == "motion" and plain.exists() and filtered.exists():
+        plain, filtered = read_run(plain)[1], read_run(filtered)[1]
+        check(len(plain) == len(filtered) and all(np.array_equal(p["out"], f["blend"])
+                                                  for p, f in zip(plain, filtered)),
+              f"{stem}: frames before the filter differ from the run without it")
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -154,6 +154,42 @@ def case_borders(rng):
     return width, height, depth, seq
 
 
+def case_edge_speckle(rng, depth):
+    """A vertical step between the dark box level and the disc level, new speckle per frame."""
+    width, height, frames = 72, 66, 6
+    level = np.full((height, width), 0.08)
+    level[:, width // 2:] = 0.6
+    seq = [log_compress(level * rayleigh_speckle(rng, level.shape), depth) for _ in range(frames)]
+    return width, height, depth, seq
+
+
+def thin_line_mask(width, height):
+    """One-pixel lines at 0, 45, 90 and 135 degrees, one in each quadrant."""
+    y, x = np.mgrid[0:height, 0:width]
+    half_x, half_y = width // 2, height // 2
+    left, top = x < half_x, y < half_y
+    mask = top & left & (y == half_y // 2)
+    mask |= top & ~left & (x - half_x + y == half_y - 1)
+    mask |= ~top & left & (x == half_x // 2)
+    mask |= ~top & ~left & (x - half_x == y - half_y)
+    return mask
+
+
+def case_thin_lines(rng, depth, dark, bright):
+    """Dark lines on a bright field, the reverse, then both with light noise."""
+    width, height = 68, 70
+    full = (1 << depth) - 1
+    mask = thin_line_mask(width, height)
+    seq = []
+    for frame in range(4):
+        line, field = (dark, bright) if frame % 2 == 0 else (bright, dark)
+        image = np.where(mask, line, field).astype(np.float64)
+        if frame >= 2:
+            image += rng.normal(scale=0.01 * full, size=image.shape)
+        seq.append(np.clip(np.rint(image), 0, full).astype(np.int64))
+    return width, height, depth, seq
+
+
 CASES = {
     "speckle_static": case_speckle_static,
     "speckle_motion": case_speckle_motion,
@@ -161,6 +197,10 @@ CASES = {
     "scene_cut": case_scene_cut,
     "all_equal": case_all_equal,
     "borders": case_borders,
+    "edge_speckle8": lambda rng: case_edge_speckle(rng, 8),
+    "edge_speckle16": lambda rng: case_edge_speckle(rng, 16),
+    "thin_lines8": lambda rng: case_thin_lines(rng, 8, 40, 180),
+    "thin_lines16": lambda rng: case_thin_lines(rng, 16, 10000, 45000),
 }
 
 
