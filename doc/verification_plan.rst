@@ -137,6 +137,21 @@ traffic
 Write data whole before its request           ``a_w_no_data_wait`` and the
                                               requesters' ``a_data_whole`` in every
                                               top-level test
+Spatial filter registers, STRENGTH limit      ``top_registers``, ``trace_apb_strobes``,
+                                              ``trace_commit_bounds``
+Spatial filter on flat fields, step edges     ``top_sp_uniform``, ``top_sp_equal``,
+and one-pixel lines at four angles            ``top_sp_edges_d8``, ``_d16``,
+                                              ``top_sp_lines_d8``, ``_d16``
+ENABLE and WIDTH changes at the filter        ``top_sp_changes``, ``config_random_sp_*``
+Filter under back pressure and reset          ``top_sp_sink_hold``, ``top_sp_stall70``,
+                                              ``top_sp_reset_*``, ``top_sp_*_first_cycle``
+Filter with errors, cuts, flush, malformed    ``top_sp_read_error_*``,
+frames and random sets                        ``top_sp_motion_read_error_b8``,
+                                              ``top_sp_scene_cut``, ``top_sp_flush``,
+                                              ``top_sp_malformed_*``, ``top_sp_random_*``,
+                                              ``top_random_*``, ``fault_random_sp_s601``
+In-flight limit at the output port            ``input_inflight_*``,
+                                              ``top_tput_sp_limit_2048x128_b8``
 ============================================= =============================================
 
 5 Targets
@@ -159,6 +174,17 @@ Cache conflicts                     ``top_tput_opposite_b16``, ``_b8``,   1.25 c
 Motion accuracy                     ``top_motion_accuracy_b16``, ``_b8``  95%
 Speckle reduction, no motion        ``top_speckle_static``                1.6
 Speckle reduction with motion       ``top_speckle_motion``                1.6
+Throughput, filter on               ``top_tput_sp_512x512_b16``, ``_b8``, 1.25 cycles
+                                    ``top_tput_sp_2048x128_b16``, ``_b8`` per pixel
+Line latency, filter on             The same tests                        2 x B x W + 4096
+Cache conflicts, filter on          ``top_tput_sp_opposite_b16``, ``_b8``, 1.25 cycles
+                                    ``top_tput_sp_rotation_b16``, ``_b8`` per pixel
+Limit hold cycles at full rate      Every judged ``top_tput_*`` test      0
+Limit engaging after lost cycles    ``top_tput_sp_limit_2048x128_b8``     Above 0
+4096x64 at 8x8, filter on           ``top_tput_sp_4096x64_b8``            Reported
+Equal-width frame boundary          ``top_sp_boundary_b16``, ``_b8``      0 cycles
+Further speckle reduction           ``top_sp_speckle``                    1.3
+Edge width growth                   ``top_sp_edge``                       1 pixel
 =================================== ===================================== ================
 
 5.1 Throughput and latency
@@ -184,6 +210,18 @@ frames each. In ``top_tput_opposite_*`` the left half of the frame moves by
 vectors of neighbouring blocks in one block row differ by up to 32 lines. In
 ``top_tput_rotation_*`` the content turns about the frame centre by 0.01 rad
 per frame, about 3.6 pixels at the corners.
+
+The runs with the filter on (``top_tput_sp_*``) take the same frames, memory
+timing and judgement, with ENABLE set and the other filter settings drawn.
+The opposite and rotation runs with the filter on take eight frames, like
+the whole-pixel runs. ``top_tput_sp_4096x64_b8`` is reported and not judged.
+Every throughput test prints the cycles in which the input was refused with
+the pixels accepted and not sent at the limit of the specification's
+section 10, which must be zero in the judged runs. In
+``top_tput_sp_limit_2048x128_b8`` ARREADY is held low for 12,000 cycles in
+frame 5, so that the chain falls behind the input, and the count must be
+above zero while every frame is still output and checked. The filter-off
+figures come from the ``top_tput_*`` runs without ``_sp``.
 
 5.2 Motion accuracy
 -------------------
@@ -222,6 +260,34 @@ regions move one pixel right per frame and one pixel down every second
 frame, and the regions are taken at their position in each frame. The
 smallest ratio of the three regions is the figure.
 
+5.4 Spatial filter
+------------------
+
+``top_sp_boundary_b16`` and ``_b8`` measure the cost of a frame boundary
+between frames of equal width and ENABLE. Six 256x96 frames run twice from
+reset with fixed memory timing, the source always valid and the sink always
+ready, first with the filter off and then on. The figure is the largest
+difference in the cycle at which an input line is taken, plus the spread of
+the delay from output line y + 2 without the filter to output line y with
+it, over every line but the last two of each frame.
+
+``top_sp_speckle`` runs ``speckle_motion.hex`` at both block sizes, HISTORY 5
+and WEIGHT 256, with STRENGTH 256 and THRESHOLD 64, at GAIN 16 and at
+GAIN 255. The filter's input is the model's frame before the filter. In each
+region the standard deviation is taken over the pixels whose 5x5 window lies
+inside the region, averaged over the six frames, and the figure is the
+smallest ratio of input to output of the three regions.
+
+``top_sp_edge`` runs ``edge_speckle8.hex``, a vertical step between two
+levels of the speckle phantom with speckle new in every frame, with
+STRENGTH 256 and THRESHOLD 64, at GAIN 255, GAIN 0 and GAIN 16. The column
+profile is averaged over every line but two at each border and over the
+frames, the two levels are the means of the columns more than six pixels
+from the step, and the 10% and 90% crossings nearest to the 50% crossing are
+interpolated linearly. The figure is the width after the filter less the
+width before it. GAIN 255 is judged against one pixel, GAIN 0 must exceed
+it, and GAIN 16 is reported.
+
 6 Cover Points
 ==============
 
@@ -257,7 +323,13 @@ Slot base change and its drain         ``seq_flush``                        Goal
 Start of frame waiting for a free slot ``top_slow_write``, ``seq_slow_ack`` Bin ``slot_not_free`` of ``cg_hold``
 All four contexts in use               ``seq_ctx_busy``                     Goal of four starts of frame held on a busy
                                                                             context
-Output held low for longer than a row  ``top_sink_hold``                    Not measured
+Output held low for longer than a line ``top_sink_hold``,                   Bins ``filter_off`` and ``filter_on`` of
+                                       ``top_sp_sink_hold``                 ``cg_output_hold``
+Spatial settings at their extremes     ``top_sp_*``, ``top_random_*``       Bins of ``cg_spatial``: ENABLE, STRENGTH 0
+                                                                            and 256, THRESHOLD 0 and 65535, GAIN 0 and
+                                                                            255, each depth with the filter on
+ENABLE and WIDTH changes at a frame    ``top_sp_changes``,                  Bins of ``cg_spatial_change``
+boundary                               ``config_random_*``
 Write channel held low for a block row ``top_aw_hold``, ``top_w_hold``      Not measured
 32 reads and 16 writes outstanding     ``dma_random_*``                     Not measured
 Refill waiting for an uncommitted row  ``cache_random_*``                   Bin ``waited`` of ``cg_refill``
@@ -272,10 +344,9 @@ is. The goals of ``seq_slow_ack`` are four starts of frame held on a busy
 context and eight frames with four references, so only ``top_slow_write``
 measures the wait for a slot.
 
-Three points are set up by the stimulus and not measured. ``top_sink_hold``
-holds the output's TREADY low for 20000 and then 40000 cycles, and
-``top_aw_hold`` and ``top_w_hold`` hold AWREADY or WREADY low for
-3 x B x W + 2000 cycles in frame 2. The DMA testbench prints the largest
+Two points are set up by the stimulus and not measured. ``top_aw_hold`` and
+``top_w_hold`` hold AWREADY or WREADY low for 3 x B x W + 2000 cycles in
+frame 2. The DMA testbench prints the largest
 numbers of reads and writes outstanding and fails only when they exceed 32
 and 16, so reaching those numbers is not checked.
 
@@ -317,7 +388,7 @@ weaknesses of the motion tests.
    phantom or of the exclusion rule shows as a test failure.
 5. Each throughput and conflict test runs one seed and one motion pattern, and
    the conflict tests measure one frame period each.
-6. Five cover points of section 6 are reached by stimulus alone or measured
+6. Four cover points of section 6 are reached by stimulus alone or measured
    in part, and no test fails when they are missed: the long holds of the
-   output and of the write channels, 32 reads and 16 writes outstanding, and
-   the reads in flight at a size change and at a flush command.
+   write channels, 32 reads and 16 writes outstanding, and the reads in
+   flight at a size change and at a flush command.

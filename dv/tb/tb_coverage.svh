@@ -23,6 +23,7 @@ int unsigned                  cover_commits = 0;
 
 function automatic void cover_frame(vtnr_model_frame frame);
   coverage.sample_config(frame.cfg);
+  coverage.sample_spatial(frame.cfg);
 
   if (cover_previous != null && cover_previous.frame_num + 1 != frame.frame_num)
     cover_previous = null;
@@ -42,6 +43,7 @@ function automatic void cover_frame(vtnr_model_frame frame);
     if (frame.flushed_before && older.slot_base != newer.slot_base)
       coverage.sample_flush(FLUSH_BASE);
     if (cover_previous.scene_cut) coverage.sample_flush(FLUSH_SCENE_CUT);
+    coverage.sample_spatial_change(older, newer);
   end
   cover_previous = frame;
 endfunction
@@ -189,5 +191,34 @@ always @(posedge clk) begin
         if (cover_y >= cover_height) cover_in_frame = 1'b0;
       end
     end
+  end
+end
+
+// ===========================================================================
+// Output held
+// ===========================================================================
+
+// Counted once per hold, against the frame at the head of the scoreboard,
+// which is the frame being sent. While that frame is still being received
+// the model has not closed it, and the test's own set stands in for it.
+int unsigned                  cover_out_held = 0;
+
+always @(posedge clk) begin
+  if (rst_n !== 1'b1 || coverage == null || scoreboard == null) begin
+    cover_out_held = 0;
+  end else if (m_if.tvalid === 1'b1 && m_if.tready !== 1'b1) begin
+    int unsigned width = 0;
+    bit          enabled = 1'b0;
+    if (scoreboard.expected.size() > 0) begin
+      width   = scoreboard.expected[0].cfg.width;
+      enabled = scoreboard.expected[0].cfg.sp_enable;
+    end else if (cfg != null) begin
+      width   = cfg.width;
+      enabled = cfg.sp_enable;
+    end
+    cover_out_held++;
+    if (width != 0 && cover_out_held == width + 1) coverage.sample_output_hold(enabled);
+  end else begin
+    cover_out_held = 0;
   end
 end

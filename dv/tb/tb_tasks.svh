@@ -28,11 +28,16 @@ endtask
 // Registers
 // ===========================================================================
 
+// With the filter forced on, sets that were built without randomize() take
+// it as well.
 task automatic program_set(vtnr_tb_cfg cfg);
+  if (vtnr_tb_cfg::spatial_mode == SPATIAL_ON) cfg.sp_enable = 1'b1;
   apb.write(REG_SIZE, cfg.size_word());
   apb.write(REG_FORMAT, cfg.format_word());
   apb.write(REG_FILTER, cfg.filter_word());
   apb.write(REG_BLEND, cfg.blend_word());
+  apb.write(REG_SPATIAL, cfg.spatial_word());
+  apb.write(REG_SPATIAL_EDGE, cfg.spatial_edge_word());
   for (int i = 0; i < NUM_SLOTS; i++) begin
     apb.write(REG_SLOT_BASE + 12'(8 * i), {cfg.slot_base[i][31:12], 12'h0});
     apb.write(REG_SLOT_BASE + 12'(8 * i + 4), {24'h0, cfg.slot_base[i][39:32]});

@@ -644,9 +644,15 @@ endtask
 // ===========================================================================
 
 task automatic test_registers();
-  logic [11:0] rw_regs [$] = '{REG_SIZE, REG_FORMAT, REG_FILTER, REG_BLEND, REG_IRQ_ENABLE};
-  logic [31:0] rw_masks[$] = '{32'h1FFF_1FFF, 32'h0007_1F13, 32'h00FF_FFFF, 32'h0000_01FF, 32'h7F};
-  logic [31:0] resets  [$] = '{32'h0040_0040, 32'h0005_1010, 32'h0000_8030, 32'h0000_0100, 32'h0};
+  logic [11:0] rw_regs [$] = '{
+      REG_SIZE, REG_FORMAT, REG_FILTER, REG_BLEND, REG_SPATIAL, REG_SPATIAL_EDGE, REG_IRQ_ENABLE
+  };
+  logic [31:0] rw_masks[$] = '{
+      32'h1FFF_1FFF, 32'h0007_1F13, 32'h00FF_FFFF, 32'h0000_01FF, 32'h01FF_0001, 32'h00FF_FFFF, 32'h7F
+  };
+  logic [31:0] resets  [$] = '{
+      32'h0040_0040, 32'h0005_1010, 32'h0000_8030, 32'h0000_0100, 32'h0100_0000, 32'h0010_0040, 32'h0
+  };
   logic [31:0] data;
 
   expect_frames = 1'b0;
@@ -703,11 +709,11 @@ task automatic test_registers();
   apb.write(REG_STATS + 12'h3FC, 32'hFFFF_FFFF);
   apb.check(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID after a write");
   apb.check(REG_STATE, 32'h0, 32'hFFFF_FFFF, "STATE after a write");
-  apb.read(12'h030, data);
+  apb.read(12'h038, data);
   apb.read(12'h03C, data);
   apb.read(12'h070, data);
   apb.read(12'h3FC, data);
-  apb.write(12'h030, 32'hFFFF_FFFF);
+  apb.write(12'h038, 32'hFFFF_FFFF);
   apb.write(12'h3FC, 32'hFFFF_FFFF);
 
   // statistics window reads zero before the first frame
@@ -789,10 +795,13 @@ task automatic test_throughput();
   int unsigned      penalty = 0;
   string            motion = "global";
   string            content = "texture";
+  int unsigned      dram_hold = 0;
   int unsigned      frames;
   vtnr_motion_scene moving;
 
   void'($value$plusargs("width=%d", width));
+  void'($value$plusargs("dram_hold=%d", dram_hold));
+  void'($value$plusargs("latency_before=%d", perf.latency_before));
   void'($value$plusargs("height=%d", height));
   void'($value$plusargs("block16=%d", block16));
   void'($value$plusargs("stall=%d", stall));
@@ -850,12 +859,30 @@ task automatic test_throughput();
   end
   frames = frames_override != 0 ? frames_override : 8;
   perf.configure(width, height, cfg.block(), 4);
-  perf_judge = (stall == 0) && (judge != 0);
+  perf_judge = (stall == 0) && (judge != 0) && (dram_hold == 0);
   perf_label = $sformatf("%0dx%0d block %0d range %0d penalty %0d %s %s", width, height,
                          cfg.block(), cfg.search_range, cfg.penalty, content, motion);
+  if (cfg.sp_enable) perf_label = {perf_label, " spatial filter on"};
   if (stall != 0) perf_label = {perf_label, " with 70% video stalls"};
+  if (perf_judge) perf.limit_expect = 0;
   commit_set(cfg);
-  send_frames(scene, frames);
+  if (dram_hold == 0) begin
+    send_frames(scene, frames);
+    return;
+  end
+
+  // Read addresses refused for a while in mid-run, so the chain falls behind
+  // the input and the in-flight limit must hold the input back.
+  perf_label = $sformatf("%s, ARREADY low for %0d cycles in frame 5", perf_label, dram_hold);
+  perf.limit_expect = 1;
+  for (int unsigned f = 0; f < frames; f++) begin
+    int unsigned beats = send_frame(scene);
+    if (f != 5) continue;
+    wait_queued_below(beats - width * height / 4);
+    u_mem.set_ready_percent(0, 70, 70);
+    repeat (dram_hold) @(posedge clk);
+    u_mem.set_ready_percent(70, 70, 70);
+  end
 endtask
 
 // ===========================================================================

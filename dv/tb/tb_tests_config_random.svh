@@ -102,6 +102,7 @@ function automatic bit config_valid(vtnr_tb_cfg set);
   if (set.width < 64 || set.width > 4096 || set.height < 64 || set.height > 4096) return 1'b0;
   if (set.search_range < 4 || set.search_range > 16) return 1'b0;
   if (set.hist_depth < 1 || set.hist_depth > 5 || set.weight > 256) return 1'b0;
+  if (set.sp_strength > 256) return 1'b0;
   geom = new(set.width, set.height, set.block16);
   size = longint'(geom.slot_pages) * 4096;
   for (int i = 0; i < NUM_SLOTS; i++) begin
@@ -143,7 +144,7 @@ endfunction
 // One field made invalid, or slots that overlap or reach past 2^40
 function automatic void config_spoil(vtnr_tb_cfg set);
   string what;
-  case ($urandom_range(0, 7))
+  case ($urandom_range(0, 8))
     0: begin
       set.width = $urandom_range(0, 1) ? 63 : 4097;
       what = $sformatf("WIDTH %0d", set.width);
@@ -163,6 +164,10 @@ function automatic void config_spoil(vtnr_tb_cfg set);
     4: begin
       set.weight = $urandom_range(257, 511);
       what = $sformatf("WEIGHT %0d", set.weight);
+    end
+    8: begin
+      set.sp_strength = $urandom_range(257, 511);
+      what = $sformatf("STRENGTH %0d", set.sp_strength);
     end
     5: begin
       int slot = $urandom_range(0, NUM_SLOTS - 1);
@@ -206,6 +211,7 @@ function automatic vtnr_tb_cfg config_change(vtnr_tb_cfg from, config_change_e c
       set.cut_fraction = $urandom_range(0, 3) == 0 ? 128 : $urandom_range(0, 255);
       set.penalty      = $urandom_range(0, 2) == 0 ? 0 : $urandom_range(0, 255);
       set.weight       = config_weight();
+      set.draw_spatial();
     end
     CHANGE_BASES: config_move(set);
     CHANGE_INVALID: config_spoil(set);
@@ -258,6 +264,12 @@ task automatic config_write_set(vtnr_tb_cfg set, bit every = 1'b0);
   address.push_back(REG_BLEND);
   value.push_back(set.blend_word());
   held.push_back(config_live.blend_word());
+  address.push_back(REG_SPATIAL);
+  value.push_back(set.spatial_word());
+  held.push_back(config_live.spatial_word());
+  address.push_back(REG_SPATIAL_EDGE);
+  value.push_back(set.spatial_edge_word());
+  held.push_back(config_live.spatial_edge_word());
   for (int i = 0; i < NUM_SLOTS; i++) begin
     address.push_back(REG_SLOT_BASE + 12'(8 * i));
     value.push_back({set.slot_base[i][31:12], 12'h0});
@@ -457,6 +469,10 @@ task automatic test_config_random();
   config_live.cut_fraction    = 128;
   config_live.penalty         = 0;
   config_live.weight          = 256;
+  config_live.sp_enable       = 1'b0;
+  config_live.sp_strength     = 256;
+  config_live.sp_threshold    = 64;
+  config_live.sp_gain         = 16;
   foreach (config_live.slot_base[i]) config_live.slot_base[i] = 0;
   config_enable    = 1'b0;
   config_commit_at = -1;

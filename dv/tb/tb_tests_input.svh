@@ -51,10 +51,11 @@ task automatic wait_input_stalled(int unsigned cycles, int unsigned limit, outpu
   end
 endtask
 
-// The sink is held until the input stops, so the line buffer fills to the
-// in-flight limit, which must bind before the line ring at a width of 512.
+// The sink is held until the input stops, so the pixels not yet sent reach
+// the in-flight limit, which must bind before the ring of three block rows.
+// At 8x8 the ring holds exactly the limit at a width of 512, so 1024 is used.
 task automatic test_inflight_limit(bit block16);
-  int unsigned     width = 512;
+  int unsigned     width = block16 ? 512 : 1024;
   int unsigned     height = 96;
   longint unsigned limit;
   bit              stalled;
@@ -72,7 +73,7 @@ task automatic test_inflight_limit(bit block16);
   cfg.place_slots();
   scene = new_scene(cfg, SCENE_RANDOM);
 
-  limit = 15 * longint'(cfg.block()) * width / 8 + 2048;
+  limit = 2 * longint'(cfg.block()) * width + 4096;
   inflight_bound = limit + 2;
   inflight_watch = 1'b1;
   fork

@@ -11,7 +11,7 @@ task automatic trace_register_image(output logic [31:0] image[$], output logic [
   logic [31:0] data;
   image = {};
   addrs = {};
-  for (int word = 0; word < 12; word++) addrs.push_back(12'(4 * word));
+  for (int word = 0; word < 14; word++) addrs.push_back(12'(4 * word));
   for (int word = 0; word < 2 * NUM_SLOTS; word++) addrs.push_back(REG_SLOT_BASE + 12'(4 * word));
   for (int word = 0; word <= 70; word++) addrs.push_back(REG_STATS + 12'(4 * word));
   foreach (addrs[i]) begin
@@ -49,6 +49,20 @@ task automatic test_trace_apb_strobes();
   apb.check(REG_SLOT_BASE + 12'h02C, 32'h0, 32'hFFFF_FFFF, "SLOT5_HI after bytes 1 to 3");
   apb.write(REG_SLOT_BASE + 12'h02C, 32'hFFFF_FFFF, 4'b0001);
   apb.check(REG_SLOT_BASE + 12'h02C, 32'hFF, 32'hFFFF_FFFF, "SLOT5_HI after byte 0");
+
+  // spatial fields, byte by byte
+  apb.write(REG_SPATIAL, 32'hFFFF_FFFF, 4'b1010);
+  apb.check(REG_SPATIAL, 32'h0100_0000, 32'hFFFF_FFFF, "SPATIAL after a write of bytes 1 and 3");
+  apb.write(REG_SPATIAL, 32'h0000_0001, 4'b0001);
+  apb.write(REG_SPATIAL, 32'h0080_0000, 4'b0100);
+  apb.check(REG_SPATIAL, 32'h0180_0001, 32'hFFFF_FFFF, "SPATIAL after bytes 0 and 2");
+  apb.write(REG_SPATIAL_EDGE, 32'hFFFF_FFFF, 4'b1000);
+  apb.check(REG_SPATIAL_EDGE, 32'h0010_0040, 32'hFFFF_FFFF, "SPATIAL_EDGE after byte 3");
+  apb.write(REG_SPATIAL_EDGE, 32'h00AB_CDEF, 4'b0110);
+  apb.check(REG_SPATIAL_EDGE, 32'h00AB_CD40, 32'hFFFF_FFFF, "SPATIAL_EDGE after bytes 1 and 2");
+  apb.write(REG_SPATIAL_EDGE | 12'h2, 32'h0010_0040);
+  apb.write(REG_SPATIAL | 12'h1, 32'h0100_0000);
+  apb.check(REG_SPATIAL, 32'h0100_0000, 32'hFFFF_FFFF, "SPATIAL written at offset 0x031");
 
   // address bits 1:0 ignored by writes
   apb.write(REG_BLEND | 12'h3, 32'h0000_0080);
@@ -88,7 +102,7 @@ task automatic test_trace_apb_strobes();
   apb.write(REG_WRITE_ERR | 12'h1, 32'hFFFF_FFFF);
   for (int word = 0; word < 256; word++)
     apb.write(REG_STATS + 12'(4 * word) + 12'($urandom_range(0, 3)), $urandom);
-  for (int unsigned addr = 12'h030; addr < 12'h040; addr += 4)
+  for (int unsigned addr = 12'h038; addr < 12'h040; addr += 4)
     apb.write(12'(addr) | 12'($urandom_range(0, 3)), 32'hFFFF_FFFF);
   for (int unsigned addr = 12'h070; addr < 12'h400; addr += 4)
     apb.write(12'(addr) | 12'($urandom_range(0, 3)), 32'hFFFF_FFFF);
@@ -292,7 +306,36 @@ task automatic test_trace_commit_bounds();
   probe.weight = 256;
   trace_commit_probe(probe, 1'b1, "WEIGHT 256", active);
 
+  // strength
+  probe = active.copy();
+  probe.sp_enable   = 1'b1;
+  probe.sp_strength = 257;
+  trace_commit_probe(probe, 1'b0, "STRENGTH 257", active);
+  probe = active.copy();
+  probe.sp_enable   = 1'b0;
+  probe.sp_strength = 511;
+  trace_commit_probe(probe, 1'b0, "STRENGTH 511 with the filter off", active);
+  probe = active.copy();
+  probe.sp_enable   = 1'b1;
+  probe.sp_strength = 256;
+  trace_commit_probe(probe, 1'b1, "STRENGTH 256", active);
+  probe = active.copy();
+  probe.sp_enable   = 1'b1;
+  probe.sp_strength = 0;
+  trace_commit_probe(probe, 1'b1, "STRENGTH 0", active);
+
   // fields without limits at their extremes
+  probe = active.copy();
+  probe.sp_enable    = 1'b1;
+  probe.sp_strength  = 200;
+  probe.sp_threshold = 65535;
+  probe.sp_gain      = 255;
+  trace_commit_probe(probe, 1'b1, "THRESHOLD 65535 and GAIN 255", active);
+  probe = active.copy();
+  probe.sp_enable    = 1'b1;
+  probe.sp_threshold = 0;
+  probe.sp_gain      = 0;
+  trace_commit_probe(probe, 1'b1, "THRESHOLD and GAIN 0", active);
   probe = active.copy();
   probe.depth_code   = 3;
   probe.block16      = ~active.block16;

@@ -198,6 +198,7 @@ module tb_top;
   int unsigned             seed;
   int unsigned             watchdog_limit;
   int unsigned             frames_override;
+  int unsigned             spatial_arg;
 
   // end-of-run expectations a test may change
   bit                      expect_frames = 1'b1;
@@ -222,6 +223,20 @@ module tb_top;
   `include "tb_tests_sof_corner.svh"
   `include "tb_tests_write_fail.svh"
   `include "tb_tests_trace.svh"
+  `include "tb_tests_spatial.svh"
+
+  // ===========================================================================
+  // In-flight limit
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && perf != null) begin
+      if (s_if.tvalid === 1'b1 && s_if.tready !== 1'b1) perf.input_refused();
+`ifdef VTNR_LIMIT_SIGNAL
+      perf.limit_signal(`VTNR_LIMIT_SIGNAL === 1'b1);
+`endif
+    end
+  end
 
   // ===========================================================================
   // Test selection
@@ -231,7 +246,7 @@ module tb_top;
   // process holds the code of every test. The main process sets up the
   // environment and hands its random state to the groups; the one group that
   // knows the test runs it with that state, as if the main process ran it.
-  localparam int unsigned TestGroups = 11;
+  localparam int unsigned TestGroups = 12;
 
   bit                    test_go = 1'b0;
   string                 test_randstate;
@@ -259,6 +274,7 @@ module tb_top;
   `VTNR_TEST_GROUP(8, run_sof_corner_test)
   `VTNR_TEST_GROUP(9, run_write_fail_test)
   `VTNR_TEST_GROUP(10, run_trace_test)
+  `VTNR_TEST_GROUP(11, run_spatial_test)
 `undef VTNR_TEST_GROUP
 
   initial begin
@@ -266,6 +282,10 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 100000;
     if (!$value$plusargs("frames=%d", frames_override)) frames_override = 0;
+    if ($value$plusargs("spatial=%d", spatial_arg))
+      vtnr_tb_cfg::spatial_mode = spatial_mode_e'(spatial_arg);
+    else if (test_name inside {"random", "config_random", "fault_random"})
+      vtnr_tb_cfg::spatial_mode = SPATIAL_DRAWN;
     process::self().srandom(seed);
     vtnr_tb_log::test_name = test_name;
     vtnr_tb_log::seed      = seed;

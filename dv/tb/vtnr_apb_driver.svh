@@ -29,7 +29,7 @@ class vtnr_apb_driver;
 
   static function bit mapped(logic [11:0] addr);
     logic [11:0] word = {addr[11:2], 2'b00};
-    if (word <= REG_BLEND) return 1'b1;
+    if (word <= REG_SPATIAL_EDGE) return 1'b1;
     if (word >= REG_SLOT_BASE && word <= 12'h06C) return 1'b1;
     if (word >= REG_STATS) return 1'b1;
     return 1'b0;

@@ -17,6 +17,14 @@ typedef enum int {
   HOLD_SLOT
 } hold_cause_e;
 
+typedef enum int {
+  SPATIAL_SAME,
+  SPATIAL_SET,
+  SPATIAL_CLEARED,
+  SPATIAL_WIDTH_ON,
+  SPATIAL_WIDTH_OFF
+} spatial_change_e;
+
 class vtnr_coverage;
 
   // ===========================================================================
@@ -41,6 +49,14 @@ class vtnr_coverage;
 
   flush_cause_e flush_cause;
   hold_cause_e  hold_cause;
+
+  bit              sp_enable;
+  int unsigned     sp_strength;
+  int unsigned     sp_threshold;
+  int unsigned     sp_gain;
+  int unsigned     sp_depth_code;
+  spatial_change_e sp_change;
+  bit              held_enabled;
 
   // ===========================================================================
   // Covergroups
@@ -115,7 +131,40 @@ class vtnr_coverage;
     }
   endgroup
 
+  covergroup cg_spatial;
+    cp_enable: coverpoint sp_enable {bins off = {0}; bins on = {1};}
+    cp_strength: coverpoint sp_strength iff (sp_enable) {
+      bins zero = {0}; bins partial = {[1 : 255]}; bins full = {256};
+    }
+    cp_threshold: coverpoint sp_threshold iff (sp_enable) {
+      bins zero = {0}; bins middle = {[1 : 65534]}; bins top = {65535};
+    }
+    cp_gain: coverpoint sp_gain iff (sp_enable) {
+      bins zero = {0}; bins middle = {[1 : 254]}; bins top = {255};
+    }
+    cp_depth: coverpoint sp_depth_code iff (sp_enable) {
+      bins depth8 = {0}; bins depth10 = {1}; bins depth12 = {2}; bins depth16 = {3};
+    }
+  endgroup
+
+  covergroup cg_spatial_change;
+    cp_change: coverpoint sp_change {
+      bins same_enabled = {SPATIAL_SAME};
+      bins enable_set = {SPATIAL_SET};
+      bins enable_cleared = {SPATIAL_CLEARED};
+      bins width_enabled = {SPATIAL_WIDTH_ON};
+      bins width_disabled = {SPATIAL_WIDTH_OFF};
+    }
+  endgroup
+
+  covergroup cg_output_hold;
+    cp_held_line: coverpoint held_enabled {bins filter_off = {0}; bins filter_on = {1};}
+  endgroup
+
   function new();
+    cg_spatial        = new();
+    cg_spatial_change = new();
+    cg_output_hold    = new();
     cg_config      = new();
     cg_shape       = new();
     cg_read_error  = new();
@@ -140,6 +189,32 @@ class vtnr_coverage;
     size_8mod16_b8    = !cfg.block16 && cfg.width % 16 == 8;
     size_large        = cfg.width >= 1024 || cfg.height >= 1024 || cfg.width * cfg.height >= 512 * 512;
     cg_config.sample();
+  endfunction
+
+  function void sample_spatial(vtnr_model_cfg cfg);
+    sp_enable     = cfg.sp_enable;
+    sp_strength   = cfg.sp_strength;
+    sp_threshold  = cfg.sp_threshold;
+    sp_gain       = cfg.sp_gain;
+    sp_depth_code = cfg.depth_code;
+    cg_spatial.sample();
+  endfunction
+
+  // boundary between two frames that follow each other
+  function void sample_spatial_change(vtnr_model_cfg older, vtnr_model_cfg newer);
+    if (older.width != newer.width)
+      sp_change = newer.sp_enable ? SPATIAL_WIDTH_ON : SPATIAL_WIDTH_OFF;
+    else if (older.sp_enable != newer.sp_enable)
+      sp_change = newer.sp_enable ? SPATIAL_SET : SPATIAL_CLEARED;
+    else if (newer.sp_enable) sp_change = SPATIAL_SAME;
+    else return;
+    cg_spatial_change.sample();
+  endfunction
+
+  // output TVALID held without TREADY for longer than a line
+  function void sample_output_hold(bit enabled);
+    held_enabled = enabled;
+    cg_output_hold.sample();
   endfunction
 
   function void sample_shape(shape_e value);

@@ -15,15 +15,17 @@ class vtnr_input_monitor;
   logic                [31:0] format_reg;
   logic                [31:0] filter_reg;
   logic                [31:0] blend_reg;
-  logic                [31:0] slot_lo        [NUM_SLOTS];
-  logic                [31:0] slot_hi        [NUM_SLOTS];
+  logic                [31:0] spatial_reg;
+  logic                [31:0] spatial_edge_reg;
+  logic                [31:0] slot_lo          [NUM_SLOTS];
+  logic                [31:0] slot_hi          [NUM_SLOTS];
   logic                [31:0] irq_enable;
   bit                         enable;
 
-  longint unsigned            beats_accepted              = 0;
-  int unsigned                frames_begun                = 0;  // as counted by the model
-  int unsigned                commits_written             = 0;
-  longint unsigned            last_beat_cycle             = 0;
+  longint unsigned            beats_accepted                = 0;
+  int unsigned                frames_begun                  = 0;  // as counted by the model
+  int unsigned                commits_written               = 0;
+  longint unsigned            last_beat_cycle               = 0;
 
   function new(virtual vtnr_axis_if vif, virtual vtnr_apb_if apb, vtnr_model model,
                vtnr_scoreboard scoreboard, vtnr_perf_monitor perf);
@@ -36,13 +38,15 @@ class vtnr_input_monitor;
   endfunction
 
   function void reset();
-    size_reg     = 32'h0040_0040;
-    format_reg   = 32'h0005_1010;
-    filter_reg   = 32'h0000_8030;
-    blend_reg    = 32'h0000_0100;
-    irq_enable   = '0;
-    enable       = 1'b0;
-    frames_begun = 0;
+    size_reg         = 32'h0040_0040;
+    format_reg       = 32'h0005_1010;
+    filter_reg       = 32'h0000_8030;
+    blend_reg        = 32'h0000_0100;
+    spatial_reg      = 32'h0100_0000;
+    spatial_edge_reg = 32'h0010_0040;
+    irq_enable       = '0;
+    enable           = 1'b0;
+    frames_begun     = 0;
     foreach (slot_lo[i]) begin
       slot_lo[i] = '0;
       slot_hi[i] = '0;
@@ -61,6 +65,10 @@ class vtnr_input_monitor;
     cfg.cut_fraction = filter_reg[15:8];
     cfg.penalty      = filter_reg[23:16];
     cfg.weight       = blend_reg[8:0];
+    cfg.sp_enable    = spatial_reg[0];
+    cfg.sp_strength  = spatial_reg[24:16];
+    cfg.sp_threshold = spatial_edge_reg[15:0];
+    cfg.sp_gain      = spatial_edge_reg[23:16];
     foreach (cfg.slot_base[i])
     cfg.slot_base[i] = {24'b0, slot_hi[i][7:0], slot_lo[i][31:12], 12'b0};
     return cfg;
@@ -108,10 +116,12 @@ class vtnr_input_monitor;
         live       = 1'b0;
         irq_enable = merge(irq_enable, data, strb, 32'h7F);
       end
-      REG_SIZE:   size_reg = merge(size_reg, data, strb, 32'h1FFF_1FFF);
+      REG_SIZE: size_reg = merge(size_reg, data, strb, 32'h1FFF_1FFF);
       REG_FORMAT: format_reg = merge(format_reg, data, strb, 32'h0007_1F13);
       REG_FILTER: filter_reg = merge(filter_reg, data, strb, 32'h00FF_FFFF);
-      REG_BLEND:  blend_reg = merge(blend_reg, data, strb, 32'h0000_01FF);
+      REG_BLEND: blend_reg = merge(blend_reg, data, strb, 32'h0000_01FF);
+      REG_SPATIAL: spatial_reg = merge(spatial_reg, data, strb, 32'h01FF_0001);
+      REG_SPATIAL_EDGE: spatial_edge_reg = merge(spatial_edge_reg, data, strb, 32'h00FF_FFFF);
       default: begin
         if (word >= REG_SLOT_BASE && word <= 12'h06C) begin
           int index = (word - REG_SLOT_BASE) >> 3;

@@ -10,7 +10,7 @@ class vtnr_perf_monitor;
   int unsigned     block               = 16;
   int unsigned     width               = 64;
   real             period_limit        = 1.25;
-  int unsigned     inflight_slack      = 32;
+  int unsigned     inflight_slack      = 2;  // beats held in the input slice
 
   longint unsigned line_end_cycles[$];
   longint unsigned sof_cycles     [$];
@@ -23,6 +23,15 @@ class vtnr_perf_monitor;
   longint unsigned out_pixels          = 0;
   longint unsigned inflight_max        = 0;
 
+  // Cycles in which the source offered a beat that was not taken while the
+  // pixels accepted and not sent reached the limit, and cycles the block's
+  // own limit signal was asserted, where the testbench can see it
+  longint unsigned limit_cycles        = 0;
+  longint unsigned limit_signal_cycles = 0;
+  bit              limit_signal_seen   = 1'b0;
+  int              limit_expect        = -1;  // -1 reported, 0 none allowed, 1 needed
+  longint unsigned latency_before      = 0;  // worst line of the earlier release, 0 when none
+
   function void reset();
     line_end_cycles.delete();
     sof_cycles.delete();
@@ -34,6 +43,8 @@ class vtnr_perf_monitor;
     in_pixels     = 0;
     out_pixels    = 0;
     inflight_max  = 0;
+    limit_cycles  = 0;
+    limit_signal_cycles = 0;
   endfunction
 
   function void configure(int unsigned width, int unsigned height, int unsigned block,
@@ -50,8 +61,7 @@ class vtnr_perf_monitor;
   endfunction
 
   function longint unsigned inflight_limit();
-    longint unsigned row = longint'(block) * width;
-    return row + (row * 7) / 8 + 2048;
+    return latency_limit();
   endfunction
 
   // ===========================================================================
@@ -79,6 +89,16 @@ class vtnr_perf_monitor;
       if (latency > latency_limit()) latency_over++;
       if (latency > latency_max) latency_max = latency;
     end
+  endfunction
+
+  // a beat offered and not taken at the input
+  function void input_refused();
+    if (enabled && in_pixels >= out_pixels + inflight_limit()) limit_cycles++;
+  endfunction
+
+  function void limit_signal(bit held);
+    limit_signal_seen = 1'b1;
+    if (enabled && held) limit_signal_cycles++;
   endfunction
 
   // R beats taken on the memory port
@@ -126,6 +146,12 @@ class vtnr_perf_monitor;
                label, latency_max, latency_lines, latency_over, latency_limit(),
                vtnr_tb_log::verdict(judge, ok));
       if (!ok) failures++;
+      if (latency_before != 0) begin
+        ok = latency_max <= latency_before;
+        $display("RESULT latency_before %s %0d cycles worst, %0d in release 1.0 %s", label,
+                 latency_max, latency_before, vtnr_tb_log::verdict(1'b1, ok));
+        if (!ok) failures++;
+      end
     end
 
     report_inflight(label, failures);
@@ -141,12 +167,25 @@ class vtnr_perf_monitor;
              real'(beats) / real'(cycles), last - first);
   endfunction
 
-  // The limit of section 10 counts pixels written to the line buffer, which
-  // trail the accepted ones by a few cycles, so a small slack is allowed.
+  // Pixels written and not sent stay below the limit, and the input slice
+  // holds two more beats.
   function void report_inflight(string label, inout int unsigned failures);
     bit ok = inflight_max <= inflight_limit() + inflight_slack;
     $display("RESULT inflight %s %0d pixels worst, limit %0d plus %0d %s", label, inflight_max,
              inflight_limit(), inflight_slack, vtnr_tb_log::verdict(1'b1, ok));
+    if (!ok) failures++;
+    report_limit(label, failures);
+  endfunction
+
+  function void report_limit(string label, inout int unsigned failures);
+    bit    judge = limit_expect >= 0;
+    bit    ok = (limit_expect == 0) ? limit_cycles == 0 && limit_signal_cycles == 0 :
+                (limit_expect == 1) ? limit_cycles > 0 : 1'b1;
+    string signal = limit_signal_seen ? $sformatf("%0d cycles", limit_signal_cycles) : "not probed";
+    $display("RESULT limit_hold %s %0d cycles input refused at the limit, limit signal %s, %s %s",
+             label, limit_cycles, signal,
+             (limit_expect == 0) ? "none expected" : (limit_expect == 1) ? "some expected" :
+             "reported", vtnr_tb_log::verdict(judge, ok));
     if (!ok) failures++;
   endfunction
 

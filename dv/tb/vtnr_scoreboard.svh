@@ -24,6 +24,7 @@ class vtnr_scoreboard;
   // current pixel, so the output must equal the masked input
   bit                     check_identity       = 1'b0;
   shortint unsigned       identity_pix   [];
+  int unsigned            identity_margin      = 0;  // border pixels left out
 
   function void reset();
     expected.delete();
@@ -115,7 +116,9 @@ class vtnr_scoreboard;
         wrong++;
       end
 
-      if (check_identity && i < identity_pix.size() && beat.data !== identity_pix[i]) begin
+      if (check_identity && i < identity_pix.size() && beat.data !== identity_pix[i] &&
+          x >= identity_margin && x + identity_margin < width && y >= identity_margin &&
+          y + identity_margin < height) begin
         if (wrong_identity == 0)
           first_identity = $sformatf(
               "x=%0d y=%0d masked input=0x%04h got 0x%04h", x, y, identity_pix[i], beat.data

@@ -38,6 +38,12 @@ class vtnr_tb_geom;
 
 endclass
 
+typedef enum int unsigned {
+  SPATIAL_OFF,
+  SPATIAL_ON,
+  SPATIAL_DRAWN
+} spatial_mode_e;
+
 class vtnr_tb_cfg;
 
   typedef enum int {
@@ -47,29 +53,40 @@ class vtnr_tb_cfg;
     SIZE_TALL
   } size_kind_e;
 
-  rand size_kind_e  size_kind;
-  rand int unsigned width;
-  rand int unsigned height;
-  rand int unsigned depth_code;
-  rand bit          block16;
-  rand int unsigned search_range;
-  rand int unsigned hist_depth;
-  rand int unsigned excl_mult;
-  rand int unsigned cut_fraction;
-  rand int unsigned penalty;
-  rand int unsigned weight;
-  rand int unsigned slot_gap     [NUM_SLOTS];
-  rand int unsigned area_offset;
+  rand size_kind_e    size_kind;
+  rand int unsigned   width;
+  rand int unsigned   height;
+  rand int unsigned   depth_code;
+  rand bit            block16;
+  rand int unsigned   search_range;
+  rand int unsigned   hist_depth;
+  rand int unsigned   excl_mult;
+  rand int unsigned   cut_fraction;
+  rand int unsigned   penalty;
+  rand int unsigned   weight;
+  rand int unsigned   slot_gap       [NUM_SLOTS];
+  rand int unsigned   area_offset;
+  rand bit            sp_enable                   = 1'b0;
+  rand int unsigned   sp_strength                 = 256;
+  rand int unsigned   sp_threshold                = 64;
+  rand int unsigned   sp_gain                     = 16;
 
   // Weighted choices are made through uniform picks rather than dist, so that
   // an inline constraint on the chosen field can still be met.
-  rand int unsigned size_pick;
-  rand int unsigned weight_pick;
+  rand int unsigned   size_pick;
+  rand int unsigned   weight_pick;
+  rand int unsigned   strength_pick;
+  rand int unsigned   threshold_pick;
+  rand int unsigned   gain_pick;
+
+  // Spatial filter of every set drawn: off, on, or drawn with the rest. Tests
+  // that measure release 1.0 figures keep it off.
+  static int unsigned spatial_mode                = SPATIAL_OFF;
 
   // Each set of bases is placed in its own 64 GB area of the address space,
   // so frames written under an earlier set are never overwritten by a later one.
-  int unsigned      area                      = 0;
-  longint unsigned  slot_base    [NUM_SLOTS];
+  int unsigned        area                        = 0;
+  longint unsigned    slot_base      [NUM_SLOTS];
 
   // ===========================================================================
   // Constraints
@@ -109,6 +126,28 @@ class vtnr_tb_cfg;
     (weight_pick inside {[1 : 3]}) == (weight == 256);
   }
 
+  // Thresholds are drawn mostly within the sample range of the depth, where
+  // the edge weight takes values between its ends.
+  constraint c_spatial {
+    (spatial_mode == SPATIAL_OFF) -> sp_enable == 1'b0;
+    (spatial_mode == SPATIAL_ON) -> sp_enable == 1'b1;
+    sp_strength inside {[0 : 256]};
+    sp_threshold inside {[0 : 65535]};
+    sp_gain inside {[0 : 255]};
+    strength_pick inside {[0 : 7]};
+    (strength_pick == 0) == (sp_strength == 0);
+    (strength_pick inside {[1 : 3]}) == (sp_strength == 256);
+    threshold_pick inside {[0 : 7]};
+    (threshold_pick == 0) == (sp_threshold == 0);
+    (threshold_pick == 1) == (sp_threshold == 65535);
+    (threshold_pick >= 2 && depth_code == 0) -> sp_threshold < 256;
+    (threshold_pick >= 2 && depth_code == 1) -> sp_threshold < 1024;
+    (threshold_pick >= 2 && depth_code == 2) -> sp_threshold < 4096;
+    gain_pick inside {[0 : 7]};
+    (gain_pick == 0) == (sp_gain == 0);
+    (gain_pick == 1) == (sp_gain == 255);
+  }
+
   constraint c_slots {
     foreach (slot_gap[i]) slot_gap[i] inside {[0 : 3]};
     area_offset inside {[0 : 255]};
@@ -128,6 +167,13 @@ class vtnr_tb_cfg;
   int unsigned hint_penalty;
   int unsigned hint_weight_pick;
   int unsigned hint_weight;
+  int unsigned hint_sp_enable;
+  int unsigned hint_strength_pick;
+  int unsigned hint_strength;
+  int unsigned hint_threshold_pick;
+  int unsigned hint_threshold;
+  int unsigned hint_gain_pick;
+  int unsigned hint_gain;
 
   constraint c_hints {
     soft width == hint_width;
@@ -141,6 +187,13 @@ class vtnr_tb_cfg;
     soft weight == hint_weight;
     soft weight_pick == hint_weight_pick;
     soft size_pick == hint_size_pick;
+    soft sp_enable == hint_sp_enable[0];
+    soft strength_pick == hint_strength_pick;
+    soft sp_strength == hint_strength;
+    soft threshold_pick == hint_threshold_pick;
+    soft sp_threshold == hint_threshold;
+    soft gain_pick == hint_gain_pick;
+    soft sp_gain == hint_gain;
   }
 
   function void pre_randomize();
@@ -174,6 +227,26 @@ class vtnr_tb_cfg;
       0:       hint_weight = 0;
       1, 2, 3: hint_weight = 256;
       default: hint_weight = $urandom_range(1, 255);
+    endcase
+    hint_sp_enable     = $urandom_range(0, 1);
+    hint_strength_pick = $urandom_range(0, 7);
+    case (hint_strength_pick)
+      0:       hint_strength = 0;
+      1, 2, 3: hint_strength = 256;
+      default: hint_strength = $urandom_range(1, 255);
+    endcase
+    hint_threshold_pick = $urandom_range(0, 7);
+    case (hint_threshold_pick)
+      0: hint_threshold = 0;
+      1: hint_threshold = 65535;
+      default:
+      hint_threshold = $urandom_range(1, (hint_depth == 3) ? 65534 : (256 << (2 * hint_depth)) - 1);
+    endcase
+    hint_gain_pick = $urandom_range(0, 7);
+    case (hint_gain_pick)
+      0:       hint_gain = 0;
+      1:       hint_gain = 255;
+      default: hint_gain = $urandom_range(1, 254);
     endcase
   endfunction
 
@@ -222,6 +295,10 @@ class vtnr_tb_cfg;
     other.cut_fraction = cut_fraction;
     other.penalty      = penalty;
     other.weight       = weight;
+    other.sp_enable    = sp_enable;
+    other.sp_strength  = sp_strength;
+    other.sp_threshold = sp_threshold;
+    other.sp_gain      = sp_gain;
     other.slot_gap     = slot_gap;
     other.area_offset  = area_offset;
     other.area         = area;
@@ -258,11 +335,50 @@ class vtnr_tb_cfg;
     return {23'b0, 9'(weight)};
   endfunction
 
+  function logic [31:0] spatial_word();
+    return {7'b0, 9'(sp_strength), 15'b0, sp_enable};
+  endfunction
+
+  function logic [31:0] spatial_edge_word();
+    return {8'b0, 8'(sp_gain), 16'(sp_threshold)};
+  endfunction
+
+  // New filter settings under the present mode, drawn like randomize() does
+  function void draw_spatial();
+    int unsigned top = (depth_code == 3) ? 65534 : (256 << (2 * depth_code)) - 1;
+    case (spatial_mode)
+      SPATIAL_OFF: sp_enable = 1'b0;
+      SPATIAL_ON:  sp_enable = 1'b1;
+      default:     sp_enable = 1'($urandom_range(0, 1));
+    endcase
+    case ($urandom_range(
+        0, 7
+    ))
+      0:       sp_strength = 0;
+      1, 2, 3: sp_strength = 256;
+      default: sp_strength = $urandom_range(1, 255);
+    endcase
+    case ($urandom_range(
+        0, 7
+    ))
+      0:       sp_threshold = 0;
+      1:       sp_threshold = 65535;
+      default: sp_threshold = $urandom_range(1, top);
+    endcase
+    case ($urandom_range(
+        0, 7
+    ))
+      0:       sp_gain = 0;
+      1:       sp_gain = 255;
+      default: sp_gain = $urandom_range(1, 254);
+    endcase
+  endfunction
+
   function string describe();
     return $sformatf(
         {
           "%0dx%0d depth=%0d block=%0d range=%0d history=%0d excl=%0d cut=%0d ",
-          "penalty=%0d weight=%0d"
+          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d"
         },
         width,
         height,
@@ -273,7 +389,11 @@ class vtnr_tb_cfg;
         excl_mult,
         cut_fraction,
         penalty,
-        weight
+        weight,
+        sp_enable,
+        sp_strength,
+        sp_threshold,
+        sp_gain
     );
   endfunction
 
@@ -282,7 +402,7 @@ class vtnr_tb_cfg;
     return $sformatf(
         {
           "%0dx%0d depth_code=%0d block=%0d range=%0d history=%0d excl=%0d cut=%0d ",
-          "penalty=%0d weight=%0d"
+          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d"
         },
         cfg.width,
         cfg.height,
@@ -293,7 +413,11 @@ class vtnr_tb_cfg;
         cfg.excl_mult,
         cfg.cut_fraction,
         cfg.penalty,
-        cfg.weight
+        cfg.weight,
+        cfg.sp_enable,
+        cfg.sp_strength,
+        cfg.sp_threshold,
+        cfg.sp_gain
     );
   endfunction
 

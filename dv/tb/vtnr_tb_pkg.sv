@@ -22,11 +22,13 @@ package vtnr_tb_pkg;
   localparam logic [11:0] REG_FORMAT = 12'h024;
   localparam logic [11:0] REG_FILTER = 12'h028;
   localparam logic [11:0] REG_BLEND = 12'h02C;
+  localparam logic [11:0] REG_SPATIAL = 12'h030;
+  localparam logic [11:0] REG_SPATIAL_EDGE = 12'h034;
   localparam logic [11:0] REG_SLOT_BASE = 12'h040;
   localparam logic [11:0] REG_STATS = 12'h400;
 
   localparam logic [31:0] ID_VALUE = 32'h5654_4E52;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_COMMIT = 32'h2;
@@ -70,6 +72,7 @@ package vtnr_tb_pkg;
   `include "vtnr_tb_cfg.svh"
   `include "vtnr_scene.svh"
   `include "vtnr_motion_scene.svh"
+  `include "vtnr_pattern_scene.svh"
   `include "vtnr_apb_driver.svh"
   `include "vtnr_stream_source.svh"
   `include "vtnr_perf_monitor.svh"
