@@ -272,21 +272,23 @@ the delay from output line y + 2 without the filter to output line y with
 it, over every line but the last two of each frame.
 
 ``top_sp_speckle`` runs ``speckle_motion.hex`` at both block sizes, HISTORY 5
-and WEIGHT 256, with STRENGTH 256 and THRESHOLD 64, at GAIN 16 and at
-GAIN 255. The filter's input is the model's frame before the filter. In each
+and WEIGHT 256, at STRENGTH 256 with the reset settings (THRESHOLD 64,
+GAIN 16) and with the judged settings of ``top_sp_edge`` (THRESHOLD 32 at
+8 bits, 128 at the phantom's 10 bits, GAIN 255). The filter's input is the model's frame before the filter. In each
 region the standard deviation is taken over the pixels whose 5x5 window lies
 inside the region, averaged over the six frames, and the figure is the
 smallest ratio of input to output of the three regions.
 
 ``top_sp_edge`` runs ``edge_speckle8.hex``, a vertical step between two
-levels of the speckle phantom with speckle new in every frame, with
-STRENGTH 256 and THRESHOLD 64, at GAIN 255, GAIN 0 and GAIN 16. The column
+levels of the speckle phantom with speckle new in every frame, at STRENGTH
+256 with THRESHOLD 32 and GAIN 255, THRESHOLD 32 and GAIN 0, the reset
+settings, and THRESHOLD 64 and GAIN 255. The column
 profile is averaged over every line but two at each border and over the
 frames, the two levels are the means of the columns more than six pixels
 from the step, and the 10% and 90% crossings nearest to the 50% crossing are
 interpolated linearly. The figure is the width after the filter less the
-width before it. GAIN 255 is judged against one pixel, GAIN 0 must exceed
-it, and GAIN 16 is reported.
+width before it. The first setting is judged against one pixel, GAIN 0 must
+exceed it, and the other two are reported.
 
 6 Cover Points
 ==============

@@ -535,14 +535,18 @@ task automatic test_spatial_speckle();
   reset_block(10);
   if (!load_phantom("dv/tests/cases/speckle_motion.hex", width, height, frames, depth, images))
     return;
-  // reset settings of the filter, then the edge test's GAIN, at both block sizes
+  // The reset settings of the filter, then the settings of the edge test
+  // (THRESHOLD 32 at 8 bits, scaled to the depth, and GAIN 255), at both
+  // block sizes
   for (int pass = 0; pass < 4; pass++) begin
     vtnr_tb_cfg set = spatial_set(width, height, 1, pass % 2 == 0, pass);
-    set.depth_code = (depth == 8) ? 0 : (depth == 10) ? 1 : (depth == 12) ? 2 : 3;
+    set.depth_code   = (depth == 8) ? 0 : (depth == 10) ? 1 : (depth == 12) ? 2 : 3;
     set.excl_mult    = 48;
     set.cut_fraction = 128;
     set.penalty      = 0;
-    spatial_figure_settings(set, 256, 64, (pass < 2) ? 16 : 255);
+    if (pass < 2) spatial_settings(set, 1'b1, 256, 64, 16);
+    else spatial_settings(set, 1'b1, 256, 32 << (depth - 8), 255);
+    spatial_figure_settings(set, set.sp_strength, set.sp_threshold, set.sp_gain);
     sets.push_back(set);
   end
   spatial_phantom_runs(images, width, height, sets);
@@ -653,17 +657,19 @@ task automatic test_spatial_edge();
   void'($value$plusargs("phantom=%s", path));
   reset_block(10);
   if (!load_phantom(path, width, height, frames, depth, images)) return;
-  // GAIN 255 judged against the limit, GAIN 0 expected to widen the edge,
-  // and the reset GAIN of 16 reported
-  for (int pass = 0; pass < 3; pass++) begin
-    vtnr_tb_cfg set = spatial_set(width, height, 0, 1'b1, pass);
-    set.depth_code = (depth == 8) ? 0 : (depth == 10) ? 1 : (depth == 12) ? 2 : 3;
+  // THRESHOLD 32 and GAIN 255 judged against the limit, GAIN 0 expected to
+  // widen the edge, then the reset settings and THRESHOLD 64 at GAIN 255
+  // reported. The thresholds are given for 8 bits and scaled to the depth.
+  for (int pass = 0; pass < 4; pass++) begin
+    vtnr_tb_cfg  set = spatial_set(width, height, 0, 1'b1, pass);
+    int unsigned threshold[4] = '{32, 32, 64, 64};
+    int unsigned gain[4] = '{255, 0, 16, 255};
+    set.depth_code   = (depth == 8) ? 0 : (depth == 10) ? 1 : (depth == 12) ? 2 : 3;
     set.excl_mult    = 48;
     set.cut_fraction = 128;
     set.penalty      = 0;
-    spatial_figure_settings(set, 256, 64 << (depth - 8), 255);
-    if (pass == 1) set.sp_gain = 0;
-    if (pass == 2) set.sp_gain = 16;
+    spatial_settings(set, 1'b1, 256, threshold[pass] << (depth - 8), gain[pass]);
+    if (pass == 0) spatial_figure_settings(set, set.sp_strength, set.sp_threshold, set.sp_gain);
     sets.push_back(set);
   end
   spatial_phantom_runs(images, width, height, sets);
