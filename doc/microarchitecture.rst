@@ -10,10 +10,11 @@ of the current frame in the line buffer, the block chain walks the blocks of
 row k from left to right, the filter writes each finished block back over its
 current pixels, and the emitter sends row k in raster order word by word
 behind the write-back. The spatial filter takes the emitter's stream and
-drives the video output. History frames, their decimated copies and their vector fields are
-written to DRAM through the DMA and read back through the tile cache and the
-two bands. Every frame carries a context, a copy of its committed register
-set and its references, which every unit looks up by a two-bit tag.
+drives the video output. History frames, their decimated copies and their
+vector fields are written to DRAM through the DMA and read back through the
+tile cache and the two bands. Every frame carries a context, a copy of its
+committed register set and its references, which every unit looks up by a
+two-bit tag.
 
 The types named below are defined in ``rtl/vtnr_pkg.sv``. Every module port
 list in ``rtl/`` is the contract between units.
@@ -93,10 +94,11 @@ the frame, so the confidence unit and the warp see the same availability.
 The sequencer exports ``o_ctx_table``, four ``ctx_t`` entries. An entry is
 written at a granted start of frame, before ``o_sof_grant`` is seen by the
 input stage, and stays constant until the frame's last pixel has been sent at
-the video output and every write of the frame has been answered. ``geom`` holds the derived geometry of
-``vtnr_pkg::geom_of``. ``ref_slot[k]`` is the slot of reference index k and
-``ref_avail[k]`` is set for k below ``num_refs``. Tags are given round robin,
-and a start of frame waits while the next tag is still in use.
+the video output and every write of the frame has been answered. ``geom``
+holds the derived geometry of ``vtnr_pkg::geom_of``. ``ref_slot[k]`` is the
+slot of reference index k and ``ref_avail[k]`` is set for k below
+``num_refs``. Tags are given round robin, and a start of frame waits while the
+next tag is still in use.
 
 3.2 Commit counters
 -------------------
@@ -257,11 +259,11 @@ two beats later, so the specification gives the limit as L + 2 accepted
 pixels. In simulation ``limit_stall`` of ``vtnr_input`` is high in every cycle
 in which TREADY is low within a frame while the limit holds back pixel writes.
 
-At full rate the limit does not engage. With the spatial filter enabled the
-last two lines of block row k leave the filter only when the first lines of
-row k+1 arrive, so a stall of the input there would delay them. The
-threshold is the target itself, counted at the port, to keep it clear of
-that case.
+At full rate within the target sizes the count stays below the limit. With the
+spatial filter enabled the last two lines of block row k leave the filter only
+when the first lines of row k+1 arrive, so a stall of the input there would
+delay them. The threshold is the target itself, counted at the port, to keep
+it clear of that case.
 
 The filter pulses ``o_row_start`` with the row's ``row_t`` once the first
 line of the row's first word has been written back, and ``o_frame_filtered``
