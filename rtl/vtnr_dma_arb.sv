@@ -25,26 +25,33 @@ module vtnr_dma_arb #(
   assign masked_any = |masked;
   assign o_valid    = |i_req;
 
-  // first requester after the last winner, else the first one
+  // First requester after the last winner, else the first one. Each grant bit
+  // looks at the requests below it directly rather than through the grant of
+  // the requester before it, because the grants also select the address and a
+  // chain would pass through each of those wide selects in turn.
+  function automatic logic [N-1:0] first_of(input logic [N-1:0] bits);
+    logic [N-1:0] first;
+    for (int i = 0; i < N; i++) begin
+      first[i] = bits[i] && ((bits & N'((1 << i) - 1)) == '0);
+    end
+    return first;
+  endfunction
+
+  assign o_grant = masked_any ? first_of(masked) : first_of(i_req);
+
   always_comb begin
-    logic found;
-    found      = 1'b0;
-    o_grant    = '0;
     o_grant_id = '0;
     for (int i = 0; i < N; i++) begin
-      if (!found && (masked_any ? masked[i] : i_req[i])) begin
-        found      = 1'b1;
-        o_grant[i] = 1'b1;
-        o_grant_id = ID_W'(i);
-      end
+      o_grant_id = o_grant_id | (o_grant[i] ? ID_W'(i) : '0);
     end
   end
 
+  // requesters after the winner
   always_comb begin
     after_nxt = after_r;
     if (i_take && o_valid) begin
       for (int i = 0; i < N; i++) begin
-        after_nxt[i] = (i > int'(o_grant_id));
+        after_nxt[i] = (o_grant & N'((1 << i) - 1)) != '0;
       end
     end
   end
