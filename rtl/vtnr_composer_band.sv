@@ -134,6 +134,12 @@ module vtnr_composer_band
   logic         [                1:0]                   bank_wr;
   logic         [                1:0][ BANK_ADDR_W-1:0] bank_wr_addr;
   logic         [                1:0][FIELD_BAND_W-1:0] bank_wr_data;
+  logic         [                1:0]                   bank_wr_r;
+  logic         [                1:0][ BANK_ADDR_W-1:0] bank_wr_addr_r;
+  logic         [                1:0][FIELD_BAND_W-1:0] bank_wr_data_r;
+  logic                                                 wr_end_r;
+  logic         [         RING_W-1:0]                   wr_pos_r;
+  logic                                                 wr_error_r;
   logic         [                1:0][FIELD_BAND_W-1:0] bank_rd_data;
   logic         [    BANK_ADDR_W-1:0]                   bank_rd_addr;
   logic                                                 rd_bank_r;
@@ -297,17 +303,19 @@ module vtnr_composer_band
   // ===========================================================================
 
   // Rows are keyed by row and frame, so a frame start leaves the ring as it
-  // is and the previous frame's reads complete into their own positions.
+  // is and the previous frame's reads complete into their own positions. A
+  // row is marked done from the write stage, in the cycle its last entries
+  // reach the banks.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r <= '0;
       done_r      <= '0;
       failed_r    <= '0;
     end else begin
-      if (beat_end) begin
-        done_r[fill.pos] <= 1'b1;
-        if (fill_error_r || beat_error_r) begin
-          failed_r[fill.pos] <= 1'b1;
+      if (wr_end_r) begin
+        done_r[wr_pos_r] <= 1'b1;
+        if (wr_error_r) begin
+          failed_r[wr_pos_r] <= 1'b1;
         end
       end
       if (req_issue) begin
@@ -408,6 +416,26 @@ module vtnr_composer_band
     bank_wr_data[1] = fill_odd ? reduce(low_entry) : reduce(high_entry);
   end
 
+  // The writes are registered once more, so that each address bit reaches
+  // the macros of its bank from a flop rather than through the column
+  // arithmetic.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_wr_r <= '0;
+      wr_end_r  <= 1'b0;
+    end else begin
+      bank_wr_r <= bank_wr;
+      wr_end_r  <= beat_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_wr_addr_r <= bank_wr_addr;
+    bank_wr_data_r <= bank_wr_data;
+    wr_pos_r       <= fill.pos;
+    wr_error_r     <= fill_error_r || beat_error_r;
+  end
+
   assign bank_rd_addr = {query_pos, COL_W'(i_entry_ex >> 1)};
 
   always_ff @(posedge i_clk) begin
@@ -424,9 +452,9 @@ module vtnr_composer_band
         .WIDTH(FIELD_BAND_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (bank_wr[bank]),
-        .i_wr_addr(bank_wr_addr[bank]),
-        .i_wr_data(bank_wr_data[bank]),
+        .i_wr_en  (bank_wr_r[bank]),
+        .i_wr_addr(bank_wr_addr_r[bank]),
+        .i_wr_data(bank_wr_data_r[bank]),
         .i_rd_en  (i_entry_rd && (i_entry_ex[0] == 1'(bank))),
         .i_rd_addr(bank_rd_addr),
         .o_rd_data(bank_rd_data[bank])
