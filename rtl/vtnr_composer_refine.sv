@@ -93,9 +93,17 @@ module vtnr_composer_refine
   vec_comp_t                                                    low_y_sel;
   wide_t                                                        cand_y;
   wide_t                                                        limit;
+  wide_t                                                        range_limit;
   logic         [          5:0]                                 issued_r;
   logic         [          5:0]                                 returned_r;
   logic                                                         finish;
+
+  // settings of the slot in work
+  vec_t         [  REFINED-1:0]                                 pred_r;
+  vec_comp_t    [  REFINED-1:0]                                 low_x_r;
+  vec_comp_t    [  REFINED-1:0]                                 low_y_r;
+  logic                                                         block16_r;
+  logic         [  RANGE_W-1:0]                                 range_r;
 
   // operand stage 1
   logic                                                         p1_valid_r;
@@ -162,6 +170,23 @@ module vtnr_composer_refine
   end
 
   // ===========================================================================
+  // Slot settings
+  // ===========================================================================
+
+  // The settings are copied while idle, so the candidate arithmetic starts
+  // from local flops and not from the loader's slot select. They hold from
+  // the ready slot's first cycle until it is freed.
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE) begin
+      pred_r    <= i_slot_pred;
+      low_x_r   <= i_slot_low_x;
+      low_y_r   <= i_slot_low_y;
+      block16_r <= i_slot_block16;
+      range_r   <= i_slot_range;
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -169,24 +194,25 @@ module vtnr_composer_refine
   // cost or a shorter vector at equal cost. A candidate outside the range
   // takes a cycle and is not issued.
   assign limit = wide_t'({i_slot_range, 2'b00});
+  assign range_limit = wide_t'({range_r, 2'b00});
   always_comb begin
-    pred_sel  = i_slot_pred[0];
-    low_x_sel = i_slot_low_x[0];
-    low_y_sel = i_slot_low_y[0];
+    pred_sel  = pred_r[0];
+    low_x_sel = low_x_r[0];
+    low_y_sel = low_y_r[0];
     for (int index = 1; index < REFINED; index++) begin
       if (ref_r == 2'(index)) begin
-        pred_sel  = i_slot_pred[index];
-        low_x_sel = i_slot_low_x[index];
-        low_y_sel = i_slot_low_y[index];
+        pred_sel  = pred_r[index];
+        low_x_sel = low_x_r[index];
+        low_y_sel = low_y_r[index];
       end
     end
   end
 
   assign cand_x = wide_t'(pred_sel.x) + wide_t'(col_r) - wide_t'(1);
   assign cand_y = wide_t'(pred_sel.y) + wide_t'(row_r) - wide_t'(1);
-  assign cand_ok    = (cand_x <= limit) && (cand_x >= -limit) && (cand_y <= limit)
-                   && (cand_y >= -limit);
-  assign last_slice = !i_slot_block16 || (slice_r == 2'd3) || !cand_ok;
+  assign cand_ok    = (cand_x <= range_limit) && (cand_x >= -range_limit) && (cand_y <= range_limit)
+                   && (cand_y >= -range_limit);
+  assign last_slice = !block16_r || (slice_r == 2'd3) || !cand_ok;
   assign last_cand = (col_r == 2'd2) && (row_r == 2'd2);
   assign issue = (state_r == ST_ISSUE) && cand_ok;
   assign out_free = !out_valid_r || i_desc_ready;
@@ -294,7 +320,7 @@ module vtnr_composer_refine
       p1_fx_r      <= 2'(cand_x);
       p1_fy_r      <= 2'(cand_y);
       p1_ox_r      <= ox;
-      p1_block16_r <= i_slot_block16;
+      p1_block16_r <= block16_r;
       for (int row = 0; row < ROWS; row++) begin
         for (int index = 0; index < REFINED; index++) begin
           if (ref_r == 2'(index)) begin
@@ -303,7 +329,7 @@ module vtnr_composer_refine
         end
       end
       for (int unit = 0; unit < SAD_UNITS; unit++) begin
-        if (i_slot_block16) begin
+        if (block16_r) begin
           p1_cur_r[unit] <= cur_r[slot_r][{slice_r, 2'(unit/16)}][unit%16];
         end else begin
           p1_cur_r[unit] <= cur_r[slot_r][unit/8][unit%8];
@@ -546,6 +572,21 @@ module vtnr_composer_refine
       slot_ready && !o_slot_free && (3'(index) < i_slot_refs) |=> $stable(
         i_slot_pred[index]
     ));
+  end
+`endif
+
+`ifdef FORMAL
+  // induction helper of the range proof, which assumes a held slot keeps its
+  // range and the predictors of its references
+  always_comb begin
+    if (i_rst_n && ((state_r == ST_ISSUE) || (state_r == ST_DRAIN))) begin
+      h_range_copied : assert (range_r == i_slot_range);
+      for (int index = 0; index < REFINED; index++) begin
+        if (3'(index) < i_slot_refs) begin
+          assert (pred_r[index] == i_slot_pred[index]);
+        end
+      end
+    end
   end
 `endif
 
