@@ -316,9 +316,11 @@ module vtnr_dma_rd
     end
   end
 
-  // data and report fields, not reset
+  // Data and report fields, not reset. The data is taken on any beat, since
+  // the requesters read it only with their own valid, and this keeps the ID
+  // match off the enable of the whole word.
   always_ff @(posedge i_clk) begin
-    if (beat) begin
+    if (i_rvalid) begin
       rd_data_r <= i_rdata;
     end
     if (burst_end) begin
