@@ -139,38 +139,75 @@ equivalence check take the reduced netlist of ``make equiv``
 ================================== ================== ======================
 Figure                             ``make synth``     ``make synth-reduced``
 ================================== ================== ======================
-Cells                              810,105            795,185
-Flip-flops                         172,804            174,395
+Cells                              812,130            795,185
+Flip-flops                         173,005            174,395
 Macros                             414                120
-Total area                         350,561 um2        186,997 um2
+Total area                         350,832 um2        186,997 um2
 Macro area                         233,760 um2        72,144 um2
-Flip-flop area                     50,392 um2         50,856 um2
-Other logic area                   66,410 um2         63,998 um2
-Estimated worst slack              +31 ps             +62 ps
-Unbuffered worst slack             +71.1 ps           +139.8 ps
+Flip-flop area                     50,451 um2         50,856 um2
+Other logic area                   66,621 um2         63,998 um2
+Estimated worst slack              +39 ps             +62 ps
+Unbuffered worst slack             +177.4 ps          +139.8 ps
 Unbuffered total negative slack    0 ps               0 ps
 Unbuffered failing endpoints       0                  0
 Unbuffered failures at macro pins  0                  0
-Threads                            2                  4
-Wall time                          350 s              631 s
+Threads                            3                  4
+Wall time                          326 s              631 s
 ================================== ================== ======================
 
-The estimate of the full build names the fine search's array input
-(``u_fine.u_search.arr_fx_r`` to ``u_array.pair_s1_r``) as its latest path,
-and that of the reduced build the composer refinement's current-block select
-(``u_composer.u_refine.slot_r`` to ``p1_cur_r``). The worst unbuffered path
-of the full build ends at a write address of the field band's RAM
-(``u_composer.u_band.fill_beat_r`` to the macro's ``waddr_in``, +71.1 ps) and
-crosses two nets of 32 and 35 loads. Unbuffered results vary from run to run
-on high-fanout nets. The four runs before this RTL gave +161.2 ps, -180.6 ps
-and -34.1 ps on nearly the same RTL, and -142.4 ps on the read pool with the
-decimator change alone. The decimator's lane selects are now decoded a stage
-early, and each lane has its own write and push enable, which removed the
-61-load inverter behind the -34.1 ps failure.
+The estimate of the full build names the reset's path to
+``o_s_axis_tready`` as its latest (+39 ps), and among paths between
+registers the composer refinement's window select (``u_composer.u_refine.ref_r``
+to ``p1_rows_r``, +43.4 ps). The estimate of the reduced build names the
+composer refinement's current-block select (``u_composer.u_refine.slot_r`` to
+``p1_cur_r``). The worst unbuffered path of the full build runs from the fine
+estimator's reference select to the fine search's candidate vector
+(``u_fine.drain_ref_r`` to ``u_fine.u_search.cand_vec_r[7]``, +177.4 ps) and
+crosses nets of 61, 77, 82, 83 and 85 loads. The next is the APB read data
+from ``i_apb_psel`` (+208.3 ps). Every path that ends in the units of the
+first table below has more than 250 ps of unbuffered slack.
+
+Synthesis writes the same netlist for the same RTL at any thread count. Two
+runs of this RTL, one of them by ``make synth``, wrote identical netlists.
+The swings between earlier runs (section 5) came from small changes
+elsewhere in the design, which moved the nets left without a buffer tree.
+The decimator's lane selects are now decoded a stage early, and each lane has
+its own write and push enable, which removed the 61-load inverter behind the
+-34.1 ps failure.
+
+The table below gives the paths of less than 150 ps of slack, and the slower
+high-fanout paths of the same units, that the runs leading to this RTL showed,
+with the change that removed each. The figures were read from the script of
+``make synth`` with reports of every path up to 400 ps of slack added. The
+refinement's row is a figure of the estimate, the others are unbuffered.
+
+================================= ================================= ======== ========= ================================
+Start point                       End point                         Loads    Worst     Removed by
+================================= ================================= ======== ========= ================================
+``u_dma.u_rd.take_r[1]``          ``u_dma.u_rd.u_pool.shared_r[5]`` 39 to 42 +43.8 ps  each grant bit formed from the
+                                                                    (5 nets)           requests below it
+``u_composer.u_band.fill_beat_r`` band macros' ``waddr_in``         35, 32   +89.7 ps  bank writes registered once more
+``i_m_axi_rvalid``                ``u_dma.u_rd.err_info_r``         242, 219 +232.0 ps read word taken on every beat
+``u_composer.u_refine.slot_r``    ``u_composer.u_refine.p1_rows_r`` 100, 319 +6.5 ps   slot settings copied while idle
+================================= ================================= ======== ========= ================================
+
+The arbiter of each DMA engine formed its grants as a chain, in which each
+grant waited for the one before it. Those nets also select the granted
+split's address, so the grant to the pool crossed five nets of about 40 loads
+in turn. Each grant bit is now formed from the requests below it. The field
+band wrote its second bank at the column less one, so one address bit passed
+two nets of over 30 macro pins. Its writes now go through a register stage,
+and a row is marked done from that stage, so that a query never sees a row
+before its last entries are written. The DMA read engine loaded its read word
+under the ID match of the beat, which shared a net of 242 loads with the
+error report. The word is now taken on every read beat, because each
+requester reads it only under its own valid. The composer refinement read the
+predictors, range and block size of its slot through the loader's slot select,
+whose flip-flop drives over 400 loads. It now copies them while idle and
+reads the copies.
 
 The table below gives the worst unbuffered path of each unit that failed in
-the earlier runs of ``make synth`` that led to this RTL, with the change that
-removed it.
+the earlier runs of ``make synth``, with the change that removed it.
 
 ================================ ================================== ========= ========== =========================================
 Start point                      End point                          Endpoints Worst      Removed by
@@ -196,16 +233,20 @@ unbuffered results of one run do not bound those of another.
 5 Known Issues and Limits
 =========================
 
-* The unbuffered results differ between runs of nearly the same RTL, as
-  section 4.1 shows, so a single run does not bound the worst path. The
-  last five full runs gave +161.2 ps, -180.6 ps (read pool), -34.1 ps
-  (decimator FIFO count), -142.4 ps (read pool) and +71.1 ps, each failure
-  on high-fanout nets that the estimate buffers.
+* The unbuffered results differ between runs of slightly different RTL, as
+  section 4.1 shows, so a single run does not bound the worst path of the
+  next RTL. The five full runs before this RTL gave +161.2 ps, -180.6 ps
+  (read pool), -34.1 ps (decimator FIFO count), -142.4 ps (read pool) and
+  +71.1 ps (field band), each failure on high-fanout nets that the estimate
+  buffers.
+* The worst unbuffered path of this RTL crosses five nets of 61 to 85 loads
+  from the fine estimator's reference select (``u_fine.drain_ref_r``) to the
+  fine search's candidate vector (+177.4 ps).
 * The reset reaches the valid outputs and ``o_s_axis_tready`` through
   output gates, as the specification requires them low in the cycle in
-  which the reset is sampled. An earlier estimate of the full build named
-  the path from ``i_rst_n`` to ``o_m_axi_wvalid`` as its latest (+18 ps).
-  Layout meets these paths (``doc/layout.rst``).
+  which the reset is sampled. The estimate of the full build names the path
+  from ``i_rst_n`` to ``o_s_axis_tready`` as its latest (+39 ps), behind a
+  reset buffer of 245 loads. Layout meets these paths (``doc/layout.rst``).
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.
