@@ -270,8 +270,8 @@ FILTER       23:16   PENALTY        0     RW     Coarse vector penalty
 BLEND        8:0     WEIGHT         256   RW     Persistence weight, 0 to 256
 SPATIAL      0       ENABLE         0     RW     Spatial filter on
 SPATIAL      24:16   STRENGTH       256   RW     Filter strength, 0 to 256
-SPATIAL_EDGE 15:0    THRESHOLD      64    RW     Contrast threshold, sample units
-SPATIAL_EDGE 23:16   GAIN           16    RW     Edge gain, 4 fraction bits
+SPATIAL_EDGE 15:0    THRESHOLD      32    RW     Contrast threshold, sample units
+SPATIAL_EDGE 23:16   GAIN           64    RW     Edge gain, 4 fraction bits
 SLOTn_LO     31:12   BASE_LO        0     RW     Base address bits 31:12
 SLOTn_HI     7:0     BASE_HI        0     RW     Base address bits 39:32
 ============ ======= ============== ===== ====== ================================
