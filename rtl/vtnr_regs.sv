@@ -90,8 +90,8 @@ module vtnr_regs
   localparam logic [8:0] RESET_WEIGHT = 9'd256;
   localparam logic RESET_SP_ENABLE = 1'b0;
   localparam logic [8:0] RESET_SP_STRENGTH = 9'd256;
-  localparam logic [SP_THRESHOLD_W-1:0] RESET_SP_THRESHOLD = SP_THRESHOLD_W'(64);
-  localparam logic [SP_GAIN_W-1:0] RESET_SP_GAIN = SP_GAIN_W'(16);
+  localparam logic [SP_THRESHOLD_W-1:0] RESET_SP_THRESHOLD = SP_THRESHOLD_W'(32);
+  localparam logic [SP_GAIN_W-1:0] RESET_SP_GAIN = SP_GAIN_W'(64);
 
   // ===========================================================================
   // Signals

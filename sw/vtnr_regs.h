@@ -197,7 +197,7 @@
 #define VTNR_FILTER_RESET               0x00008030u
 #define VTNR_BLEND_RESET                0x00000100u
 #define VTNR_SPATIAL_RESET              0x01000000u
-#define VTNR_SPATIAL_EDGE_RESET         0x00100040u
+#define VTNR_SPATIAL_EDGE_RESET         0x00400020u
 
 /* =============================================================================
  * Statistics window, word indexes

@@ -115,8 +115,8 @@ static const struct field fields[] = {
     FIELD("SPATIAL",    "ENABLE",          0,  0,   0, "4.2", VTNR_SPATIAL_ENABLE),
     FIELD("SPATIAL",    "STRENGTH",       24, 16, 256, "4.2", VTNR_SPATIAL_STRENGTH),
 
-    FIELD("SPATIAL_EDGE", "THRESHOLD",    15,  0,  64, "4.2", VTNR_SPATIAL_EDGE_THRESHOLD),
-    FIELD("SPATIAL_EDGE", "GAIN",         23, 16,  16, "4.2", VTNR_SPATIAL_EDGE_GAIN),
+    FIELD("SPATIAL_EDGE", "THRESHOLD",    15,  0,  32, "4.2", VTNR_SPATIAL_EDGE_THRESHOLD),
+    FIELD("SPATIAL_EDGE", "GAIN",         23, 16,  64, "4.2", VTNR_SPATIAL_EDGE_GAIN),
 
     FIELD("SLOTn_LO",   "BASE_LO",        31, 12,   0, "4.2", VTNR_SLOT_LO_BASE),
     FIELD("SLOTn_HI",   "BASE_HI",         7,  0,   0, "4.2", VTNR_SLOT_HI_BASE),
