@@ -59,12 +59,12 @@ module vtnr_filter
     logic [BLOCK_LINE_W-1:0] block_line;
     logic [2:0]              pair;
     logic                    block16;
-    logic                    in_frame;        // the line lies inside the frame
+    logic                    in_frame;    // the line lies inside the frame
     logic                    line_last;
     logic                    block_last;
     logic                    row_last;
     logic                    frame_last;
-    logic                    row_frame_last;  // the block row is the frame's last
+    logic                    last_row;    // the block row is the frame's last
   } side_t;
 
   // one block line for the line buffer, or a marker for a line below the frame
@@ -176,22 +176,22 @@ module vtnr_filter
   assign beat_y = (32'(i_beat.by) << (beat_block16 ? 4 : 3)) + 32'(block_line_full);
 
   always_comb begin
-    side_in                = '0;
-    side_in.ctx            = i_beat.ctx;
-    side_in.rowseq         = i_beat.rowseq;
-    side_in.line           = i_beat.line;
-    side_in.row_line       = i_beat.row_line;
-    side_in.bx             = i_beat.bx;
-    side_in.by             = i_beat.by;
-    side_in.block_line     = block_line_full[BLOCK_LINE_W-1:0];
-    side_in.pair           = i_beat.pair;
-    side_in.block16        = beat_block16;
-    side_in.in_frame       = beat_y < 32'(beat_height);
-    side_in.line_last      = i_beat.line_last;
-    side_in.block_last     = i_beat.block_last;
-    side_in.row_last       = i_beat.row_last;
-    side_in.frame_last     = i_beat.frame_last;
-    side_in.row_frame_last = (i_beat.by == beat_blocks_y - 1'b1);
+    side_in            = '0;
+    side_in.ctx        = i_beat.ctx;
+    side_in.rowseq     = i_beat.rowseq;
+    side_in.line       = i_beat.line;
+    side_in.row_line   = i_beat.row_line;
+    side_in.bx         = i_beat.bx;
+    side_in.by         = i_beat.by;
+    side_in.block_line = block_line_full[BLOCK_LINE_W-1:0];
+    side_in.pair       = i_beat.pair;
+    side_in.block16    = beat_block16;
+    side_in.in_frame   = beat_y < 32'(beat_height);
+    side_in.line_last  = i_beat.line_last;
+    side_in.block_last = i_beat.block_last;
+    side_in.row_last   = i_beat.row_last;
+    side_in.frame_last = i_beat.frame_last;
+    side_in.last_row   = (i_beat.by == beat_blocks_y - 1'b1);
   end
 
   // ===========================================================================
@@ -286,7 +286,7 @@ module vtnr_filter
     entry.row.by         = tail.by;
     entry.row.rowseq     = tail.rowseq;
     entry.row.lb_line    = tail.row_line;
-    entry.row.frame_last = tail.row_frame_last;
+    entry.row.frame_last = tail.last_row;
     entry.word_last      = tail.block_last;
     entry.frame_end      = tail.frame_last && tail.block_last;
     if (tail.block16) begin
@@ -424,7 +424,7 @@ module vtnr_filter
       wb_head.row.rowseq == progress_r.rowseq + 1'b1);
   a_frame_last_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && tail.frame_last |-> tail.row_frame_last);
+    take && tail.frame_last |-> tail.last_row);
   a_row_start_first_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wb_pop && wb_head.row_first |-> wb_head.word == '0 && wb_head.write);
