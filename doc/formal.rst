@@ -5,11 +5,12 @@ Villach-TNR Formal Proofs
 1 Design
 ========
 
-Thirteen units are proved with SymbiYosys at small or shipped sizes: the flop
+Fourteen units are proved with SymbiYosys at small or shipped sizes: the flop
 FIFO, the RAM FIFO, the DMA burst splitter, the DMA arbiter, the DMA
 outstanding burst pool, the slot ring of the sequencer, the median unit, the
 fine search and its loader, the front and refinement stages of the composer,
-the sequencer with its slot ring, and the slot bookkeeping of the tile cache.
+the sequencer with its slot ring, the slot bookkeeping of the tile cache, and
+the line and frame sequencing of the spatial filter.
 Each proof reads the unit's own RTL through the slang front end of Yosys and
 places it in a property wrapper in ``dv/formal/``. The wrapper holds a
 reference model written from the unit's contract, the input contracts as
@@ -71,8 +72,9 @@ the same way, which covers every register set the check can pass.
 
 Two proof kinds are used. k-induction (smtbmc) proves a property for every
 reachable state when both its base case and its induction step of depth k pass.
-PDR (abc pdr) proves it for every reachable state without a depth. No task is a
-bounded check. Cover tasks show that the wrappers reach their interesting
+PDR (abc pdr) proves it for every reachable state without a depth. The spatial
+filter task is the only bounded check, and section 4.14 gives its depth. Cover
+tasks show that the wrappers reach their interesting
 states, and the depth of each cover task is given in section 3.
 
 3 Results
@@ -123,7 +125,14 @@ cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS 
                         handles
 cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   15
                         handles
+spatial_bmc             vtnr_spatial_ctrl, MAX_W 8,      bounded, depth 34 PASS   157
+                        frames 5 to 8 by 4 to 6
+spatial_cover           vtnr_spatial_ctrl, MAX_W 8       cover, depth 34   PASS   175
 ======================= ================================ ================= ====== =======
+
+The two spatial filter rows were measured by ``make formal-spatial`` alone,
+with one other proof task running on the machine. The cover time includes the
+bounded task that ran before it in the same run.
 
 The splitter, the slot ring, the median unit, the fine search, the loader, the
 composer stages and the sequencer have no size parameters of their own and are
@@ -143,8 +152,9 @@ read DMA   6         32    2 each          16 each
 
 The deliberate test bugs below were each applied to a copy of the RTL and run
 through a copy of the named prove task outside the Makefile. The copies are
-not kept. Except for the loader, every bug failed the induction step, which
-fails the task without a trace from reset.
+not kept. Except for the loader and the spatial filter, every bug failed the
+induction step, which fails the task without a trace from reset. The spatial
+filter task is a bounded check and gave a trace from reset at the step shown.
 
 ============================================== =============== =================
 Deliberate test bug                            Task            Failed property
@@ -159,6 +169,10 @@ loader ``o_done`` without the line count       fine_load       f_done_settled,
                                                                step 2 from reset
 refinement final state without the drain       composer_refine h_drained
 refinement winner flags of reference 0 only    composer_refine h_best_range
+spatial completion held while a pixel is       spatial_bmc     f_no_overtake,
+offered                                                        step 22
+spatial owed pixels served only in             spatial_bmc     f_complete_bound,
+``CONS_INPUT``                                                 step 33
 ============================================== =============== =================
 
 4 Properties
@@ -487,6 +501,72 @@ that takes two off a pin count at each unpin was run through a copy of the
 prove task outside the Makefile, and the induction step failed on
 ``f_pin_count`` in 18 s. The copy is not kept.
 
+4.14 Spatial filter sequencing
+------------------------------
+
+The proof places ``vtnr_spatial_ctrl`` at MAX_W = 8 with 4-bit sizes in a
+wrapper that models the input stream in raster order, the frames the filter
+takes, the store contents as line numbers (modulo 16) per lane and word, the
+column steps of the consumer, the window as column numbers and the order of
+the outputs. Frames are 5 to 8 pixels wide and 4 to 6 lines high. ENABLE,
+the context tag, advance and output TREADY are free inputs, so frames of
+equal and of different width and ENABLE follow each other in any mix. The
+properties are listed below.
+
+================== ============================================================
+Property           Claim
+================== ============================================================
+f_column_rows      every column step takes, from the word held at the store
+                   output, the line of each row its vertical clamp uses, at
+                   the word and column of its position
+f_push_position    a step with a taken pixel is that pixel's own column two
+                   lines below the output row, and a step without one lies in
+                   the last two output lines of its frame
+f_window_columns   after the horizontal clamp, the five window columns of
+                   every output are the clamped columns of its own row
+f_out_order        outputs leave in raster order with their frame's context,
+                   start of frame, end of line and end of frame flags
+f_write_column     every taken pixel is written to the word and column of its
+                   position, and a word is written with its fourth column or
+                   the line's last pixel
+f_no_overtake      a pixel of lines 0 and 1 taken while the frame before is
+                   completed lies in an earlier line than the completion, or
+                   in the same line at or behind the column it steps in that
+                   cycle, which is the unit's assertion ``a_no_overtake``
+f_complete_bound   the last output of a frame is issued by the (2W + 2)-th
+                   cycle of advance after its last pixel is taken, whatever
+                   the next frame does, which is the unit's assertion
+                   ``a_complete_bound``
+================== ============================================================
+
+Together, ``f_column_rows``, ``f_write_column`` and ``f_window_columns`` show
+that every output is formed from the samples of its own clamped window, so no
+stored sample is overwritten before its last read. ``f_push_known``,
+``f_out_known``, ``f_push_advance``, ``f_out_advance``, ``f_real_push`` and
+``f_one_ending`` keep the models in step with the unit.
+
+The task is a bounded check of depth 34. With the smallest frame (5 x 4) that
+depth holds reset, the whole first frame, the completion of its last two
+lines while the next frame's lines 0 and 1 enter in the same cycles, and the
+next frame's first steps of line 2, which serve the first frame's owed
+pixels. The cover task reaches these states at the steps listed below.
+
+================ ====== =========================================================
+Cover            Step   State
+================ ====== =========================================================
+c_ahead_tail     18     An owed pixel served from a window with two columns
+                        still to be pushed
+c_overlap        27     A pixel of the next frame's line 1 taken during the
+                        completion
+c_frame_end      33     The last output of a frame issued
+c_tail_on_next   33     That output served by a step of the next frame
+================ ====== =========================================================
+
+An unbounded proof was tried twice before the depth was chosen. PDR (abc pdr)
+proved four of the properties and had not finished the rest after seven
+minutes, and the bounded check took about 100 s a step past depth 38. The
+depth was set where the task runs in the time given in section 3.
+
 5 Input contracts
 =================
 
@@ -524,6 +604,9 @@ tile slots     a handle is taken only when the table has room, walked after
                most three strips, a refill beat names a pending slot, and a
                frame slot is rewritten only when none of its tiles is pinned
                or pending and no window on it is being walked
+spatial        pixels arrive in raster order with the size and ENABLE of
+control        their frame, a pixel not taken stays with its fields, and a
+               frame is reported sent only after its last output was issued
 ============== ================================================================
 
 The FIFOs, the arbiter and the median unit have no assumption besides reset.
@@ -557,6 +640,8 @@ sequencer      ``a_frame_end_open``, ``a_frame_end_own``, ``a_filtered_valid``,
 tile slots     ``a_take_room``, ``a_walk_live``, ``a_release_oldest``,
                ``a_walk_strips``, ``a_beat_pending``, ``a_done_beat``,
                ``a_alloc_idle``, ``a_alloc_no_walk``, ``a_alloc_no_walk_take``
+spatial        ``a_px_hold``, ``a_sof_between_frames``, ``a_pixel_in_frame``,
+control        ``a_eol_position``, ``a_eof_position``, ``a_sent_counted``
 ============== ================================================================
 
 The composer front proof assumes its contract in the form of these four
@@ -647,6 +732,19 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
   does not allocate a slot that a holding context references (section 4.12),
   which is taken to keep every walk off such a slot.
 
+* The spatial filter proof is bounded at depth 34 (section 4.14). A failure
+  that needs a wider frame, a third frame, or a next frame whose lines 0 and
+  1 trail the completion by more cycles is not reached at that depth. The
+  line store arrays, the word assembly and rotation of ``vtnr_spatial_store``,
+  the window and the arithmetic are outside the proof and are checked in
+  simulation only. The proof needs frames at least 5 pixels wide, because the
+  first step of a frame waits for a word of its line 1 at column 4, and the
+  specification's least width is 64.
+* The spatial filter wrapper has no simulation form. The concurrent twins of
+  ``f_no_overtake`` and ``f_complete_bound`` are the unit's own assertions
+  ``a_no_overtake`` and ``a_complete_bound``, which run in every simulation
+  of the unit.
+
 8 Files
 =======
 
@@ -670,6 +768,7 @@ dv/formal/composer_front.sby   Composer front proof tasks
 dv/formal/composer_refine.sby  Composer refinement proof tasks
 dv/formal/seq.sby              Sequencer proof tasks
 dv/formal/cache_slots.sby      Tile slot proof tasks
+dv/formal/spatial.sby          Spatial filter sequencing tasks
 dv/formal/vtnr_*_props.sv      Property wrappers, proof and simulation forms
 dv/formal/tb_formal_props.sv   Random testbench of the simulation forms
 dv/formal/tb_formal_props.f    File list of that testbench

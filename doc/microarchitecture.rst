@@ -686,3 +686,200 @@ Block    Predictors       Cycles per block Limit (0.9 x B^2)
 8 x 8    Substitute v1    37.2             57.6
 16 x 16  Substitute v1    103.0            230.4
 ======== ================ ================ =================
+
+14 Spatial Filter
+=================
+
+The spatial filter (``vtnr_spatial``) sits between the raster emitter and the
+AXI4-Stream output. It takes the emitter's ``px_t`` stream, keeps the four
+previous lines in a line store, forms a 5x5 window one column a cycle and
+computes the output of the specification's section 8.8 in a pipeline of
+twelve registers. A frame with its spatial ENABLE clear passes straight
+through. The table below lists its modules.
+
+===================== ========================================================
+Module                Content
+===================== ========================================================
+vtnr_spatial_pkg      Clamp codes, window types and datapath widths
+vtnr_spatial_ctrl     Admission, writer and consumer positions, completion of
+                      a frame's last lines, owed pixels, pass-through select
+vtnr_spatial_store    Four lane arrays, word assembly, column rotation
+vtnr_spatial_window   Entry register, vertical clamp, column sums, window
+vtnr_spatial_shape    Activities, means, direction, edge weight, blends and
+                      the output register
+vtnr_spatial          Connections, output port select, sent pulses
+===================== ========================================================
+
+14.1 Line store
+---------------
+
+Lines are counted from reset, and line n is held in lane n mod 4. Each lane is
+a ``vtnr_ram_1r1w`` of MAX_WIDTH/4 words of 64 bits, and a word holds four
+neighbouring columns of one line. The writer gathers the first three pixels of
+a word in a register and writes the word with its fourth pixel or with the
+line's last pixel. Columns past the line's end carry stale samples and are
+never selected. The reader fetches the same word of all four lanes at once
+and rotates the lanes so that entry 0 is the oldest line. The read of word
+m + 1 is issued by the column step that uses the last column of word m, and
+the read of word 0 of the next line by the step that ends the line, so the
+store output holds a word for as long as the steps use it.
+
+A lane is written without reading the others, which is the reason for one
+array a lane instead of one 64-bit word a column holding all four lines. Lines
+0 and 1 of a frame can therefore trail the completion of the frame before by
+any distance, and no read port is needed for them. The table below gives the
+store at the two builds. In synthesis the RAM wrapper tiles each lane from
+64x64 register-file macros.
+
+=============== ==================== ============ ==========
+Build           Lanes x words x bits Bits         Macros
+=============== ==================== ============ ==========
+Full            4 x 1,024 x 64       262,144      64
+Reduced (512)   4 x 128 x 64         32,768       8
+=============== ==================== ============ ==========
+
+14.2 Columns and outputs
+------------------------
+
+A column step pushes one column into the window. A pixel of line 2 or below
+of a frame makes one step, with the four stored samples of its column above
+it. Output pixel (x, y) is issued with the step of column x + 2 of line y + 2.
+The last two pixels of a line, x = W-2 and W-1, need no column of the next
+line, so they are owed at the end of the line and issued by the next two
+cycles with advance. A cycle with a step serves an owed pixel from the window
+after its push. A cycle without a step serves it from the window as it
+stands, with a clamp code (``CLAMP_AHEAD*``) that moves the centre right by
+the columns not yet pushed. Owed pixels therefore never wait for a later line
+or frame, and no column enters the window out of turn.
+
+The consumer state machine has three states. In ``CONS_INPUT`` every step
+comes from an arriving pixel. After the step of the frame's last pixel it
+enters ``CONS_COMPLETE`` and makes one step a cycle with advance for output
+lines H-2 and H-1, with the bottom rows repeated. It then enters
+``CONS_INPUT`` for the next frame at once if that frame's line 1 holds its
+first word, or ``CONS_WAIT`` until it does. The read of word 0 for the next
+frame's line 2 is issued at that change of state.
+
+Vertical clamping is applied when a column enters the window, from the
+output row of its line, and horizontal clamping when the window feeds the
+datapath, from the output column. Both select taps, so no sample outside the
+frame is used. Every output carries its own context tag, and the datapath
+reads STRENGTH, THRESHOLD and GAIN of that context, so the last lines of one
+frame and the first lines of the next are each filtered with their own
+settings.
+
+14.3 Admission
+--------------
+
+The table below gives when a pixel at the input is taken, in filter mode and
+with advance. A pixel taken in pass-through mode needs only ``i_m_tready``.
+
+============================== ================================================
+Pixel                          Taken when
+============================== ================================================
+Start of frame, ENABLE set     No filtered frame is waiting to be sent, or the
+                               frame before had the same width and fewer than
+                               two frames are waiting
+Start of frame, ENABLE clear   Never in filter mode. Once no filtered frame is
+                               waiting, the pass-through select is set, and the
+                               pixel is taken from the next cycle
+Line 0 or 1                    Always
+Line 2 and below               The consumer is in ``CONS_INPUT``
+============================== ================================================
+
+A frame of another width or ENABLE therefore waits until the last pixel of
+the frame before is taken at the output. Lines 0 and 1 of a frame overwrite
+lanes that the completion of the frame before still reads, but they never
+pass it. The completion starts in the cycle after the last pixel of its frame
+is taken and makes a step in every cycle with advance, which are the only
+cycles in which a pixel is taken, so each of these pixels lies at or behind
+the column the completion reads in its own line. In pass-through mode a start of frame
+with ENABLE set is held (``o_m_tvalid`` low, ``o_px_ready`` low) and the
+select is cleared, so filtering starts one cycle later. The select is a
+register and resets to pass-through.
+
+14.4 Datapath
+-------------
+
+The table below lists the registers of a pixel's path, from the cycle its
+column is taken. Every register moves when advance is high, which is when the
+output register is empty or taken.
+
+===== ====================== ====================================================
+Cycle Register               Content
+===== ====================== ====================================================
+1     Entry                  Four stored samples, arriving sample, clamp codes
+2     Window                 Five clamped columns with their binomial sums
+3     Stage 1                Sixteen absolute steps, four directional sums,
+                             five column sums, centre sample
+4     Stage 2                Activities (18 bits), directional means, m_i
+5     Stage 3                Least and greatest activity of each pair, with
+                             the mean of the least
+6     Stage 4                Contrast, m_d*
+7     Stage 5                Excess saturated at 4,096, m_d* - m_i, m_i - q
+8     Stage 6                Excess x GAIN
+9     Stage 7                (m_d* - m_i) x k
+10    Stage 8                a - q, rounded
+11    Stage 9                (a - q) x STRENGTH
+12    Output                 Output pixel, flags and context
+===== ====================== ====================================================
+
+Each multiply has a stage of its own. Stage 8 forms a - q in one addition as
+``((m_i - q) x 256 + (m_d* - m_i) x k + 128) >> 8``, which equals the
+specification's two roundings because m_i - q is an integer, and the output
+register forms ``(q x 256 + (a - q) x STRENGTH + 128) >> 8`` likewise. An
+output pixel of line y leaves 12 cycles after the step of its column, and at
+full rate the last pixel of line y leaves 14 cycles after the last pixel of
+line y + 2 is taken.
+
+14.5 Flow control, pass-through and reset
+-----------------------------------------
+
+Advance is ``!out_valid || i_m_tready``. When the output register holds a
+pixel that is not taken, every register stands still, no column step is made
+and ``o_px_ready`` is low. In pass-through mode ``o_m_tvalid`` is
+``i_px_valid``, ``o_px_ready`` is ``i_m_tready`` and the payload is ``i_px``,
+selected by the pass-through register, with no register on the path.
+``o_px_sent``, ``o_frame_sent`` and ``o_frame_sent_ctx`` are registered from
+the take at the output port in both modes.
+
+A reset clears the control state, the valid bits of every stage and the
+pass-through select, which resets to pass-through. Store words, gather
+registers and datapath values are not reset. ``o_m_tvalid`` and
+``o_px_ready`` are low in the cycle in which reset is sampled.
+
+14.6 Assertions
+---------------
+
+The table below lists the assertions of the filter's modules.
+
+====================== ==================== ====================================
+Assertion              Module               Rule
+====================== ==================== ====================================
+a_px_hold              vtnr_spatial,        A pixel not taken stays with its
+                       vtnr_spatial_ctrl    fields
+a_axis_hold            vtnr_spatial         An output not taken stays with its
+                                            payload
+a_bypass_through       vtnr_spatial         In pass-through the handshakes are
+                                            the port's own
+a_filter_stall         vtnr_spatial         A stalled output stops the input
+a_no_overtake          vtnr_spatial_ctrl    A pixel of lines 0 and 1 taken
+                                            during the completion lies at or
+                                            behind the column it steps
+a_sof_behind           vtnr_spatial_ctrl    A start of frame taken during the
+                                            completion comes with a step
+a_step_position        vtnr_spatial_ctrl    An arriving step is the consumer's
+                                            column and line, and writes the
+                                            lane the step takes as newest
+a_step_word            vtnr_spatial_ctrl    The store output holds the word of
+                                            every step
+a_complete_bound       vtnr_spatial_ctrl    A frame's last output is issued
+                                            by the (2W + 2)-th cycle of advance
+                                            after its last pixel is taken
+a_one_output           vtnr_spatial_ctrl    No step issues two outputs
+a_frames_bound         vtnr_spatial_ctrl    At most two filtered frames wait
+a_eol_position,        vtnr_spatial_ctrl    The input flags match the frame
+a_eof_position                              size
+a_output_in_window     vtnr_spatial_shape   Every output lies between the
+                                            least and greatest window sample
+====================== ==================== ====================================

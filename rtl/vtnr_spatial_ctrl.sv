@@ -97,8 +97,6 @@ module vtnr_spatial_ctrl
 
   logic                        stop_sof;
   logic                        sof_ok;
-  logic                        store_ok;
-  logic                        complete_line;
   logic                        filter_ready;
   logic                        take;
   logic        [   SIZE_W-1:0] take_col;
@@ -124,19 +122,17 @@ module vtnr_spatial_ctrl
   assign sof_ok = !wr_busy_r && i_px_enable &&
                   ((frames_r == '0) || ((frames_r != FRAMES_MAX) && (i_px_width == wr_width_r)));
 
-  // Lines 0 and 1 of a frame overwrite the lanes that the completion of the
-  // frame before reads in its lines 0 and 1, so they trail it column by column.
-  assign complete_line = (cons_y_r == cons_height_r - ONE);
-  assign store_ok = (cons_state_r != CONS_COMPLETE) || (wr_row_r[0] < complete_line) ||
-                    ((wr_row_r[0] == complete_line) && (wr_col_r <= cons_c_r));
-
+  // Lines 0 and 1 of a frame overwrite lanes that the completion of the
+  // frame before still reads, and need no check. The completion starts in the
+  // cycle after the last pixel is taken and steps in every cycle with
+  // advance, the only cycles in which a pixel is taken, so no pixel passes it.
   always_comb begin
     filter_ready = 1'b0;
     if (i_px_sof) begin
       filter_ready = sof_ok;
     end else if (wr_busy_r) begin
       if (wr_row_r < TWO) begin
-        filter_ready = store_ok;
+        filter_ready = 1'b1;
       end else begin
         filter_ready = (cons_state_r == CONS_INPUT);
       end
@@ -386,6 +382,10 @@ module vtnr_spatial_ctrl
 `ifndef SYNTHESIS
   localparam int unsigned BOUND_W = SIZE_W + 2;
 
+  logic complete_line;
+
+  assign complete_line = (cons_y_r == cons_height_r - ONE);
+
   logic [WORD_ADDR_W-1:0] read_word_r;
   logic                   ending_r;
   logic [    BOUND_W-1:0] ending_cycles_r;
@@ -456,7 +456,8 @@ module vtnr_spatial_ctrl
   a_owed_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r != '0 |-> cons_c_r <= ONE);
   a_complete_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ending_r |-> ending_cycles_r < ending_limit_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ending_r && i_advance && ending_cycles_r + 1'b1 == ending_limit_r |-> o_out.valid && o_out.eof);
   a_one_ending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_px_eof |-> !ending_r);
   a_frames_bound :

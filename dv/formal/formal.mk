@@ -5,7 +5,7 @@
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_PROOFS := fifo fifo_ram dma_split dma_arb dma_pool seq_slots median fine_search fine_load \
-                 composer_front composer_refine seq cache_slots
+                 composer_front composer_refine seq cache_slots spatial
 FORMAL_JOBS   ?= 2
 FORMAL_TOOLS  := sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
