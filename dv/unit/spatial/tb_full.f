@@ -1,0 +1,4 @@
+-f rtl/vtnr.f
++incdir+dv/model
+dv/model/vtnr_model_pkg.sv
+dv/unit/spatial/tb_spatial.sv
