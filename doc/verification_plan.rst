@@ -18,7 +18,9 @@ script (``dv/scripts/make_phantoms.py``) writes speckle phantoms into
 ``dv/tests/cases``, and ``dv/scripts/check_model.py`` recomputes the model's
 results on them with NumPy and SciPy: the median with ``numpy.median``, the
 warp with ``scipy.ndimage.map_coordinates`` at order 1, and the decimation,
-repair, blend and motion search directly.
+repair, blend and motion search directly. The spatial filter is recomputed
+from its formulas with NumPy, with floor divisions, on the speckle phantom
+with motion and on step-edge and thin-line phantoms.
 
 The hardest units also have testbenches of their own, each with its own
 reference written from the unit contracts in ``doc/microarchitecture.rst``.
@@ -48,6 +50,7 @@ Composer        ``dv/unit/composer`` Predictors, field band, refinement, failure
 DRAM model      ``dv/unit/dma``      Self-check of the memory model
 Model scenarios ``dv/model``         Hand-worked outcomes of the model
 Model accuracy  ``dv/model``         Motion accuracy of the specified search
+Spatial filter  ``dv/unit/spatial``  Filter against the model, pass-through, frame boundaries, resets
 =============== ==================== ==========================================================
 
 The top-level testbench is class based: an APB4 driver, a stream source with
@@ -58,6 +61,25 @@ watchdog. The DRAM model (``dv/common/vtnr_axi_mem.sv``) has a set read
 latency, random ready on AR, AW and W, random gaps on R and B, reordering and
 interleaving across IDs, error injection by address range and protocol
 checks of its own. ``dv/tb/README.rst`` lists every top-level test.
+
+The spatial filter testbench drives ``vtnr_spatial`` through its ports with a
+context table. Each frame's settings are drawn by a constrained class with
+the extremes weighted (STRENGTH 0 and 256, THRESHOLD 0 and 65535, GAIN 0 and
+255, widths of 64 and of the build's maximum), and its content is a level
+with noise, a step edge at one of four angles, one-pixel lines at 0, 45, 90
+and 135 degrees, a ramp, random extremes or one value everywhere. The
+expected pixels come from the model's ``spatial_pixel`` function. A context
+entry not held by a frame is filled with random settings. The source inserts
+random TVALID gaps, and the sink is ready on 70% of cycles with holds of one
+to three lines. The monitor checks every output pixel with TUSER and TLAST,
+the AXI4-Stream stability rule, ``o_px_sent``, ``o_frame_sent`` and its
+context, TVALID and TREADY low while reset is sampled, an output that holds
+between clock edges while an enabled frame is in the unit, and, for a
+disabled frame, TVALID, TREADY and the payload equal to those at the input in
+the same cycle. A frame whose ENABLE or WIDTH differs must not enter before
+the earlier frame's last pixel is sent, and a cycle watchdog ends a run in
+which no pixel moves for 40,000 cycles. The tests run in a build of at most
+512 x 512 pixels, and ``spatial_full`` runs the full-size build.
 
 3 Simulators and Start States
 =============================
@@ -134,6 +156,17 @@ motion, refused commits, FLUSH and ENABLE     ``top_motion_random_*``
 Error ranges, channel holds, resets in        ``fault_random_*``
 traffic, STATUS and error records under
 traffic
+Spatial filter output, bit for bit            ``spatial_random_*``, ``spatial_thin16``,
+                                              ``spatial_equal``, ``model_scenarios``
+Spatial filter settings per frame, STRENGTH   ``spatial_random_*``, ``spatial_changes_s1``,
+over 256 refused                              ``model_scenarios``
+Thin lines at 16 bits, contrast past 17 bits  ``spatial_thin16``, ``make test-model``
+ENABLE clear, pass-through in the same cycle   ``spatial_random_*``, ``spatial_changes_s1``
+Equal frames back to back, no lost cycle      ``spatial_boundary_*``, ``spatial_full``
+ENABLE or WIDTH change between frames         ``spatial_changes_s1``, ``spatial_gaps_s1``
+Last two lines completed without input        ``spatial_gaps_s1``
+Filter reset in mid-frame, in the completion  ``spatial_reset_s1``, ``s2``
+and in pass-through, frame in the first cycle
 Write data whole before its request           ``a_w_no_data_wait`` and the
                                               requesters' ``a_data_whole`` in every
                                               top-level test
@@ -159,6 +192,8 @@ Cache conflicts                     ``top_tput_opposite_b16``, ``_b8``,   1.25 c
 Motion accuracy                     ``top_motion_accuracy_b16``, ``_b8``  95%
 Speckle reduction, no motion        ``top_speckle_static``                1.6
 Speckle reduction with motion       ``top_speckle_motion``                1.6
+Filter boundary, equal frames       ``spatial_boundary_s1`` to ``s3``,    0 lost cycles
+                                    ``spatial_full``
 =================================== ===================================== ================
 
 5.1 Throughput and latency
@@ -222,6 +257,53 @@ regions move one pixel right per frame and one pixel down every second
 frame, and the regions are taken at their position in each frame. The
 smallest ratio of the three regions is the figure.
 
+5.4 Spatial filter
+------------------
+
+``make test-model`` measures the filter's own figures on the reference model
+and prints them. Both are taken at STRENGTH 256, THRESHOLD 32 x 2^(D-8) and
+GAIN 64 (4.0), D being the depth in bits, with the filter's input and output
+frames of the same run.
+
+The speckle figure runs ``speckle_motion.hex`` with the estimators at
+HISTORY 5 and WEIGHT 256, at 16x16 and at 8x8 blocks. In the frames with four
+references, the standard deviation of each uniform region (eroded by three
+pixels and holding at least 64 pixels) at the filter's input is divided by
+that at its output, and the smallest ratio is the figure. The target is 1.3.
+
+The edge figure runs ``edge_speckle8.hex`` and ``edge_speckle16.hex``
+(72x66, a vertical step between the echo levels 0.08 and 0.6, new speckle in
+every frame) at 16x16 blocks, HISTORY 5 and WEIGHT 256. The profile across
+the columns is averaged over lines 4 to 61, the low and high levels are the
+means of the columns 4 to 27 and 44 to 67, and the 10% to 90% width is taken
+between the interpolated crossings. The widening is the output's width less
+the input's, averaged over the frames with four references. It must be at
+most one pixel, and with GAIN 0 more than one pixel. The same frames are also
+run at the reset values of THRESHOLD and GAIN (64 and 16), and that widening
+is reported and not judged.
+
+The table below gives the figures of the last run of ``make test-model``.
+
+================================ ============ ==================== ==========
+Figure                           Phantom      Result               Limit
+================================ ============ ==================== ==========
+Deviation ratio, 16x16 blocks    Speckle      1.77 (2.06 average)  1.3
+Deviation ratio, 8x8 blocks      Speckle      1.78 (2.15 average)  1.3
+Edge widening                    8 bits       0.10 pixel           1 pixel
+Edge widening, GAIN 0            8 bits       1.92 pixels          over 1
+Edge widening, reset values      8 bits       1.77 pixels          reported
+Edge widening                    16 bits      0.04 pixel           1 pixel
+Edge widening, GAIN 0            16 bits      1.87 pixels          over 1
+Edge widening, reset values      16 bits      0.03 pixel           reported
+================================ ============ ==================== ==========
+
+The boundary tests of ``make test`` run six frames of one width with the
+filter on, the source always valid and the sink always ready. The input must
+take a pixel on every cycle from the first pixel to the last, and the output
+must send one on every cycle from its first pixel to its last, which
+``spatial_boundary_s1`` to ``s3`` and ``spatial_full`` (three frames of 4,096
+pixels a line after a change of width) print on a ``RESULT`` line.
+
 6 Cover Points
 ==============
 
@@ -230,7 +312,9 @@ top-level testbench (``dv/tb/vtnr_coverage.svh``, sampled by
 ``dv/tb/tb_coverage.svh``) or of the tile cache testbench, and
 ``doc/coverage.rst`` gives these covergroups. A goal is a count that the
 sequencer testbench requires before it passes a test, and a test that misses
-its goal fails. The other testbenches hold no covergroup.
+its goal fails. The spatial filter testbench holds the covergroups
+``cg_spatial_pixel`` and ``cg_spatial_frame`` of
+``dv/unit/spatial/tb_spatial.sv``, and the other testbenches hold none.
 
 The table below lists the scenario cover points with the tests meant to reach
 them and what measures each. Bins named without their covergroup are in
@@ -261,6 +345,13 @@ Output held low for longer than a row  ``top_sink_hold``                    Not 
 Write channel held low for a block row ``top_aw_hold``, ``top_w_hold``      Not measured
 32 reads and 16 writes outstanding     ``dma_random_*``                     Not measured
 Refill waiting for an uncommitted row  ``cache_random_*``                   Bin ``waited`` of ``cg_refill``
+Filter direction with edge weight 0,   ``spatial_random_*``,                Cross ``x_direction_weight`` of ``cg_spatial_pixel``
+between and 256                        ``spatial_thin16``
+Every frame edge and corner            ``spatial_*``                        Cross ``x_column_line`` of ``cg_spatial_pixel``
+STRENGTH, THRESHOLD and GAIN at both   ``spatial_random_*``                 Bins of ``cg_spatial_frame``
+ends
+Frame entering over the earlier        ``spatial_boundary_*``,              Bin ``overlap`` of ``cg_spatial_frame``
+frame's last lines, and after a change ``spatial_changes_s1``               and ``after_change``
 ====================================== ==================================== ================================================
 
 Some points are measured only in part. The read error bins are sampled on
@@ -321,3 +412,14 @@ weaknesses of the motion tests.
    in part, and no test fails when they are missed: the long holds of the
    output and of the write channels, 32 reads and 16 writes outstanding, and
    the reads in flight at a size change and at a flush command.
+7. The filter figures of section 5.4 are judged at THRESHOLD 32 x 2^(D-8)
+   and GAIN 64, which this plan chooses because the specification gives no
+   settings for them. At the reset values (THRESHOLD 64, GAIN 16) the 8-bit
+   edge widens by 1.77 pixels, over the limit. Only two frames of
+   ``speckle_motion.hex`` enter the speckle figure.
+8. In pass-through the filter testbench compares TREADY with the input only
+   while TVALID is high. After a frame with the filter on, the first pixel of
+   a disabled frame may wait, and the longest wait is reported (5 cycles in
+   ``spatial_changes_s1``) but not bounded, because the specification gives
+   no bound. The rule that the filtered output comes from flip-flops is
+   checked only as an output that holds between clock edges.

@@ -528,7 +528,8 @@ class vtnr_model;
     if (result.weight > 256) result.weight = 256;
 
     // shaped value and output
-    shaped = iso_mean + (((line_mean[result.direction] - iso_mean) * int'(result.weight) + 128) >>> 8);
+    shaped = line_mean[result.direction] - iso_mean;
+    shaped = iso_mean + ((shaped * int'(result.weight) + 128) >>> 8);
     centre = spatial_sample(q, width, height, x, y);
     result.value = centre + (((shaped - centre) * int'(strength) + 128) >>> 8);
     return result;

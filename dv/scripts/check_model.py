@@ -541,7 +541,8 @@ def check_spatial_case(stem, out_dir, stored):
                 dict(zip(("out", "direction", "weight"), want)))
 
     runs = {"motion": ("spatial_motion16", "spatial_motion8"),
-            "edge": ("spatial_edge", "spatial_edge_gain0")}.get(SPATIAL_CASES[stem], ())
+            "edge": ("spatial_edge", "spatial_edge_gain0", "spatial_edge_reset")}.get(
+                SPATIAL_CASES[stem], ())
     widths = {}
     for name in runs:
         tag, dump = f"{stem}/{name}", out_dir / f"{name}.txt"
@@ -569,8 +570,9 @@ def check_spatial_case(stem, out_dir, stored):
                       f"{min(ratios):.2f}, target {SPATIAL_SPECKLE_TARGET}")
         else:
             widths[name] = np.mean([edge_width(a) - edge_width(b) for b, a in zip(before, after)])
-            print(f"{tag}: edge widened by {widths[name]:.2f} pixels ({settings})")
-    if len(widths) == 2:
+            print(f"{tag}: edge widened by {widths[name]:.2f} pixels ({settings})"
+                  + (", reported only" if name == "spatial_edge_reset" else ""))
+    if len(widths) == 3:
         check(widths["spatial_edge"] <= SPATIAL_EDGE_LIMIT, f"{stem}: edge widened by "
               f"{widths['spatial_edge']:.2f} pixels, limit {SPATIAL_EDGE_LIMIT}")
         check(widths["spatial_edge_gain0"] > SPATIAL_EDGE_LIMIT, f"{stem}: edge at GAIN 0 "

@@ -251,7 +251,7 @@ module tb_spatial;
     bit          enable;
     int unsigned entry;
 
-    covergroup cg_pixel;
+    covergroup cg_spatial_pixel;
       cp_direction: coverpoint direction {
         bins horizontal = {0}; bins rising = {1}; bins vertical = {2}; bins falling = {3};
       }
@@ -271,8 +271,10 @@ module tb_spatial;
     // entry: 0 first after reset or idle, 1 overlapping the earlier frame's
     // last lines, 2 after a change of enable or width, 3 behind an equal
     // frame already sent
-    covergroup cg_frame;
-      cp_strength: coverpoint strength {bins zero = {0}; bins between = {[1 : 255]}; bins full = {256};}
+    covergroup cg_spatial_frame;
+      cp_strength: coverpoint strength {
+        bins zero = {0}; bins between = {[1 : 255]}; bins full = {256};
+      }
       cp_threshold: coverpoint threshold {
         bins zero = {0}; bins between = {[1 : 65534]}; bins largest = {65535};
       }
@@ -284,8 +286,8 @@ module tb_spatial;
     endgroup
 
     function new();
-      cg_pixel = new();
-      cg_frame = new();
+      cg_spatial_pixel = new();
+      cg_spatial_frame = new();
     endfunction
 
     static function int unsigned edge_class(int unsigned at, int unsigned size);
@@ -301,7 +303,7 @@ module tb_spatial;
       weight    = f.weight[index];
       column    = edge_class(index % f.cfg.width, f.cfg.width);
       line      = edge_class(index / f.cfg.width, f.cfg.height);
-      cg_pixel.sample();
+      cg_spatial_pixel.sample();
     endfunction
 
     function void sample_frame(spatial_frame f, int unsigned how);
@@ -310,7 +312,7 @@ module tb_spatial;
       gain      = f.cfg.gain;
       enable    = f.cfg.enable;
       entry     = how;
-      cg_frame.sample();
+      cg_spatial_frame.sample();
     endfunction
   endclass
 
@@ -799,7 +801,7 @@ module tb_spatial;
       $display("RESULT spatial %s: %0d frames entered over the earlier frame's last lines, %0d long output holds, %0d pass-through cycles checked, %0d resets",
                test, overlaps, long_holds, bypass_cycles, resets_done);
       $display("RESULT spatial %s coverage: pixel %0.1f%%, frame %0.1f%%", test,
-               cov.cg_pixel.get_inst_coverage(), cov.cg_frame.get_inst_coverage());
+               cov.cg_spatial_pixel.get_inst_coverage(), cov.cg_spatial_frame.get_inst_coverage());
       if (frames_checked == 0) error("no frame was checked");
       foreach (resets_of_kind[k])
         if (resets_of_kind[k] < resets_per_kind)
@@ -893,7 +895,8 @@ module tb_spatial;
       f = env.add(env.fixed_cfg(widths[n%4], 64 + 3 * n, 1'b1, n == 6 ? 128 : 256,
                                 n == 7 ? 0 : 2000, n == 5 ? 255 : 16, 16, CONTENT_LINES));
       foreach (f.pixels[i])
-        f.pixels[i] = spatial_frame::on_line(i % f.cfg.width, i / f.cfg.width, f.cfg.width, f.cfg.height) ?
+        f.pixels[i] = spatial_frame::on_line(
+            i % f.cfg.width, i / f.cfg.width, f.cfg.width, f.cfg.height) ?
             (n % 2 == 0 ? 10000 : 45000) : (n % 2 == 0 ? 45000 : 10000);
       f.predict();
     end
