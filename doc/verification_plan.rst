@@ -192,7 +192,7 @@ Cache conflicts                     ``top_tput_opposite_b16``, ``_b8``,   1.25 c
 Motion accuracy                     ``top_motion_accuracy_b16``, ``_b8``  95%
 Speckle reduction, no motion        ``top_speckle_static``                1.6
 Speckle reduction with motion       ``top_speckle_motion``                1.6
-Filter boundary, equal frames       ``spatial_boundary_s1`` to ``s3``,    0 lost cycles
+Filter boundary, equal frames       ``spatial_boundary_*``,               0 lost cycles
                                     ``spatial_full``
 =================================== ===================================== ================
 
@@ -297,12 +297,14 @@ Edge widening, GAIN 0            16 bits      1.87 pixels          over 1
 Edge widening, reset values      16 bits      0.03 pixel           reported
 ================================ ============ ==================== ==========
 
-The boundary tests of ``make test`` run six frames of one width with the
-filter on, the source always valid and the sink always ready. The input must
-take a pixel on every cycle from the first pixel to the last, and the output
-must send one on every cycle from its first pixel to its last, which
-``spatial_boundary_s1`` to ``s3`` and ``spatial_full`` (three frames of 4,096
-pixels a line after a change of width) print on a ``RESULT`` line.
+The boundary tests of ``make test`` run four to eight frames of one width
+with the filter on, the source always valid and the sink always ready. The
+width is random in ``spatial_boundary_s1`` to ``s3``, and 64 and 512 in
+``spatial_boundary_w64`` and ``_w512``. ``spatial_full`` measures three frames
+of 4,096 pixels a line that follow a change of width. The input must take a
+pixel on every cycle from the first pixel to the last, and the output must
+send one on every cycle from its first pixel to its last. Each test prints
+both counts on a ``RESULT`` line.
 
 6 Cover Points
 ==============

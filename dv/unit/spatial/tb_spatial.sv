@@ -874,13 +874,14 @@ module tb_spatial;
   // equal width and enable back to back, input always valid, output always ready
   task automatic plan_boundary(int unsigned frames);
     frame_cfg cfg;
-    int unsigned width;
+    int unsigned width = 0;
     env.valid_percent      = 100;
     env.ready_percent      = 100;
     env.hold_percent_mille = 0;
+    void'($value$plusargs("width=%d", width));
     for (int n = 0; n < int'(frames); n++) begin
       cfg = env.random_cfg();
-      if (n == 0) width = cfg.width;
+      if (n == 0 && width == 0) width = cfg.width;
       cfg.width  = width;
       cfg.enable = 1'b1;
       void'(env.add(cfg));
