@@ -873,6 +873,12 @@ a_step_position        vtnr_spatial_ctrl    An arriving step is the consumer's
                                             lane the step takes as newest
 a_step_word            vtnr_spatial_ctrl    The store output holds the word of
                                             every step
+a_write_after_read     vtnr_spatial_ctrl    A word of a line with steps is
+                                            written while the store output
+                                            holds it, so after its last read
+a_write_behind_        vtnr_spatial_ctrl    A word written in the completion's
+completion                                  line has been read by the
+                                            completion
 a_complete_bound       vtnr_spatial_ctrl    A frame's last output is issued
                                             by the (2W + 2)-th cycle of advance
                                             after its last pixel is taken

@@ -444,6 +444,13 @@ module vtnr_spatial_ctrl
   a_sof_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && i_px_sof && cons_state_r == CONS_COMPLETE |-> complete_step);
+  a_write_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_flush && wr_row_r >= TWO |-> read_word_r == o_wr_word);
+  a_write_behind_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_flush && cons_state_r == CONS_COMPLETE && wr_row_r[0] == complete_line
+    |-> read_word_r >= o_wr_word);
   a_step_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cons_step |-> read_word_r == WORD_ADDR_W'(cons_c_r >> SP_INDEX_W));
