@@ -72,9 +72,8 @@ the same way, which covers every register set the check can pass.
 
 Two proof kinds are used. k-induction (smtbmc) proves a property for every
 reachable state when both its base case and its induction step of depth k pass.
-PDR (abc pdr) proves it for every reachable state without a depth. The spatial
-filter task is the only bounded check, and section 4.14 gives its depth. Cover
-tasks show that the wrappers reach their interesting
+PDR (abc pdr) proves it for every reachable state without a depth. No task is a
+bounded check. Cover tasks show that the wrappers reach their interesting
 states, and the depth of each cover task is given in section 3.
 
 3 Results
@@ -125,14 +124,14 @@ cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS 
                         handles
 cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   15
                         handles
-spatial_bmc             vtnr_spatial_ctrl, MAX_W 8,      bounded, depth 34 PASS   157
+spatial_prove           vtnr_spatial_ctrl, MAX_W 8,      k-induction, k 3  PASS   18
                         frames 5 to 8 by 4 to 6
-spatial_cover           vtnr_spatial_ctrl, MAX_W 8       cover, depth 34   PASS   175
+spatial_cover           vtnr_spatial_ctrl, MAX_W 8       cover, depth 34   PASS   48
 ======================= ================================ ================= ====== =======
 
 The two spatial filter rows were measured by ``make formal-spatial`` alone,
 with one other proof task running on the machine. The cover time includes the
-bounded task that ran before it in the same run.
+prove task that ran before it in the same run.
 
 The splitter, the slot ring, the median unit, the fine search, the loader, the
 composer stages and the sequencer have no size parameters of their own and are
@@ -152,9 +151,10 @@ read DMA   6         32    2 each          16 each
 
 The deliberate test bugs below were each applied to a copy of the RTL and run
 through a copy of the named prove task outside the Makefile. The copies are
-not kept. Except for the loader and the spatial filter, every bug failed the
-induction step, which fails the task without a trace from reset. The spatial
-filter task is a bounded check and gave a trace from reset at the step shown.
+not kept. Except for the loader, every bug failed the induction step, which
+fails the task without a trace from reset. Run as a bounded check of depth 34,
+the two spatial filter bugs also fail from reset, on ``f_no_overtake`` at
+step 22 and on ``f_complete_bound`` at step 33.
 
 ============================================== =============== =================
 Deliberate test bug                            Task            Failed property
@@ -169,10 +169,10 @@ loader ``o_done`` without the line count       fine_load       f_done_settled,
                                                                step 2 from reset
 refinement final state without the drain       composer_refine h_drained
 refinement winner flags of reference 0 only    composer_refine h_best_range
-spatial completion held while a pixel is       spatial_bmc     f_no_overtake,
-offered                                                        step 22
-spatial owed pixels served only in             spatial_bmc     f_complete_bound,
-``CONS_INPUT``                                                 step 33
+spatial completion held while a pixel is       spatial_prove   h_ending_state
+offered
+spatial owed pixels served only in             spatial_prove   h_ending_state
+``CONS_INPUT``
 ============================================== =============== =================
 
 4 Properties
@@ -545,11 +545,19 @@ stored sample is overwritten before its last read. ``f_push_known``,
 ``f_out_known``, ``f_push_advance``, ``f_out_advance``, ``f_real_push`` and
 ``f_one_ending`` keep the models in step with the unit.
 
-The task is a bounded check of depth 34. With the smallest frame (5 x 4) that
-depth holds reset, the whole first frame, the completion of its last two
-lines while the next frame's lines 0 and 1 enter in the same cycles, and the
-next frame's first steps of line 2, which serve the first frame's owed
-pixels. The cover task reaches these states at the steps listed below.
+The proof is unbounded, by k-induction at k = 3. The helpers tie the unit's
+writer to the stream position, the frame count to the frames whose outputs
+are still to be issued, the consumer state and position to the consumer
+model (``CONS_INPUT`` on the frame being taken at its own column or waiting
+at column 0 of line 2, ``CONS_COMPLETE`` with the next frame's lines 0 and 1
+at or behind it, ``CONS_WAIT`` before the next frame's first word of line 1),
+the owed pixels to the output order, the window to the last five steps, every
+store word to the line last written to it, the word held at the store output
+to the rows of the consumer line, and the completion count to the consumer's
+progress through the last two lines.
+
+The cover task shows that the assumptions leave the interesting states
+reachable. The steps at which it reaches them are listed below.
 
 ================ ====== =========================================================
 Cover            Step   State
@@ -561,11 +569,6 @@ c_overlap        27     A pixel of the next frame's line 1 taken during the
 c_frame_end      33     The last output of a frame issued
 c_tail_on_next   33     That output served by a step of the next frame
 ================ ====== =========================================================
-
-An unbounded proof was tried twice before the depth was chosen. PDR (abc pdr)
-proved four of the properties and had not finished the rest after seven
-minutes, and the bounded check took about 100 s a step past depth 38. The
-depth was set where the task runs in the time given in section 3.
 
 5 Input contracts
 =================
@@ -732,14 +735,12 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
   does not allocate a slot that a holding context references (section 4.12),
   which is taken to keep every walk off such a slot.
 
-* The spatial filter proof is bounded at depth 34 (section 4.14). A failure
-  that needs a wider frame, a third frame, or a next frame whose lines 0 and
-  1 trail the completion by more cycles is not reached at that depth. The
-  line store arrays, the word assembly and rotation of ``vtnr_spatial_store``,
-  the window and the arithmetic are outside the proof and are checked in
-  simulation only. The proof needs frames at least 5 pixels wide, because the
-  first step of a frame waits for a word of its line 1 at column 4, and the
-  specification's least width is 64.
+* The spatial filter proof covers the control unit only. The line store
+  arrays, the word assembly and rotation of ``vtnr_spatial_store``, the window
+  register and the arithmetic are checked in simulation only. The proof is
+  made at widths 5 to 8 and heights 4 to 6, and it needs frames at least 5
+  pixels wide, because the first step of a frame waits for a word of its line
+  1 at column 4. The specification's least width is 64.
 * The spatial filter wrapper has no simulation form. The concurrent twins of
   ``f_no_overtake`` and ``f_complete_bound`` are the unit's own assertions
   ``a_no_overtake`` and ``a_complete_bound``, which run in every simulation

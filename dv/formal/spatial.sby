@@ -3,13 +3,13 @@
 # =============================================================================
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-timeout 600
-bmc: mode bmc
-bmc: depth 34
+timeout 300
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 34
 

@@ -307,8 +307,18 @@ module vtnr_spatial_ctrl_props
     end
   end
 
+  logic [2:0] pushes_r;
+
   always_ff @(posedge i_clk) begin
     window_r <= window_now;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushes_r <= '0;
+    end else if (o_push && pushes_r != 3'd5) begin
+      pushes_r <= pushes_r + 1'b1;
+    end
   end
 
   assign out_frame = frame_r[out_slot_r];
@@ -416,6 +426,240 @@ module vtnr_spatial_ctrl_props
                          ((px_sof ? '0 : stream_row_r) == cons_y_r + TWO - cons_frame.height &&
                           take_col <= cons_c_r && o_push);
 
+
+  // ===========================================================================
+  // Induction helpers
+  // ===========================================================================
+
+  logic       [SLOT_W-1:0] writer_slot;
+  frame_rec_t              writer_frame;
+  logic       [SLOT_W-1:0] live;
+  logic       [       1:0] frames_seen_r;
+  logic       [SLOT_W-1:0] prev_slot;
+  frame_rec_t              prev_frame;
+  logic       [SIZE_W-1:0] prev_y;
+  logic                    prev_known;
+  tag_t                    prev_line;
+  logic       [SIZE_W-1:0] complete_row;
+  logic                    h_writer;
+  logic                    h_consumer;
+  logic                    h_owed;
+  logic                    h_window;
+  logic                    h_store;
+  logic                    h_read;
+  logic                    h_ending;
+
+  assign writer_slot  = frame_head_r - 1'b1;
+  assign writer_frame = frame_r[writer_slot];
+  assign live         = frame_head_r - out_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_seen_r <= '0;
+    end else if (take && px_sof && frames_seen_r != 2'd3) begin
+      frames_seen_r <= frames_seen_r + 1'b1;
+    end
+  end
+
+  // the consumer line before the current one
+  always_comb begin
+    if (cons_y_r != '0) begin
+      prev_slot  = cons_slot_r;
+      prev_frame = cons_frame;
+      prev_y     = cons_y_r - ONE;
+      prev_known = 1'b1;
+    end else begin
+      prev_slot  = cons_slot_r - 1'b1;
+      prev_frame = frame_r[prev_slot];
+      prev_y     = prev_frame.height - ONE;
+      prev_known = (frames_seen_r > 2'(cons_slot_r == frame_head_r ? 0 : 1));
+    end
+    prev_line = tag_t'(prev_frame.base + tag_t'(prev_y));
+  end
+
+  assign complete_row = cons_y_r + TWO - cons_frame.height;
+
+  // writer against the stream
+  always_comb begin
+    h_writer = (u_ctrl.wr_busy_r == (stream_busy_r && !u_ctrl.bypass_r))
+             && (u_ctrl.wr_lane_r == line_r[1:0]) && (live <= 2'd2) && (unsent_r <= 2'd2)
+             && ({1'b0, u_ctrl.frames_r} == {1'b0, live} + {1'b0, unsent_r})
+             && (u_ctrl.frames_r <= 2'd2);
+    if (u_ctrl.bypass_r) begin
+      h_writer = h_writer && (live == '0) && (unsent_r == '0) && (!stream_busy_r || !stream_enable_r)
+               && (u_ctrl.cons_state_r == 2'd0) && (u_ctrl.owed_r == '0);
+    end else if (stream_busy_r) begin
+      h_writer = h_writer && stream_enable_r;
+    end
+    if (u_ctrl.wr_busy_r) begin
+      h_writer = h_writer && (u_ctrl.wr_row_r == stream_row_r) && (u_ctrl.wr_col_r == stream_col_r)
+               && (u_ctrl.wr_width_r == stream_width_r) && (u_ctrl.wr_height_r == stream_height_r)
+               && (writer_frame.width == stream_width_r) && (writer_frame.height == stream_height_r)
+               && (u_ctrl.wr_ctx_r == writer_frame.ctx) && (live != '0)
+               && (line_r == tag_t'(writer_frame.base + tag_t'(stream_row_r)))
+               && (u_ctrl.wr_base_r == writer_frame.base[1:0]) && (stream_col_r < stream_width_r)
+               && (stream_row_r < stream_height_r);
+    end
+    h_writer = h_writer && (frames_seen_r >= 2'(frame_head_r - out_slot_r))
+             && (frames_seen_r >= 2'(frame_head_r - cons_slot_r))
+             && (2'(frame_head_r - cons_slot_r) <= 2'd2) && (2'(cons_slot_r - out_slot_r) <= 2'd1);
+    if (u_ctrl.frames_r != '0) begin
+      h_writer = h_writer && (u_ctrl.wr_width_r == writer_frame.width)
+               && (u_ctrl.wr_height_r == writer_frame.height) && (frames_seen_r != '0);
+      if (!u_ctrl.wr_busy_r) begin
+        h_writer = h_writer && (line_r == tag_t'(writer_frame.base + tag_t'(writer_frame.height)));
+      end
+    end
+    if (live == 2'd2) begin
+      h_writer = h_writer && (writer_frame.base == tag_t'(frame_r[out_slot_r].base
+               + tag_t'(frame_r[out_slot_r].height)))
+               && (writer_frame.width == frame_r[out_slot_r].width);
+    end
+    for (int unsigned slot = 0; slot < FRAME_SLOTS; slot++) begin
+      if (SLOT_W'(slot - 32'(out_slot_r)) < live || (frames_seen_r != '0 && SLOT_W'(slot) == writer_slot)) begin
+        h_writer = h_writer && frame_r[slot].width >= SIZE_W'(MIN_W)
+                 && frame_r[slot].width <= SIZE_W'(MAX_W) && frame_r[slot].height >= SIZE_W'(MIN_H)
+                 && frame_r[slot].height <= SIZE_W'(MAX_H);
+      end
+    end
+  end
+
+  // consumer against the stream
+  always_comb begin
+    h_consumer = !step_known || ((cons_y_r < cons_frame.height) && (cons_c_r < cons_frame.width));
+    h_consumer = h_consumer && (!out_known || ((out_y_r < out_frame.height)
+               && (out_x_r < out_frame.width)));
+    case (u_ctrl.cons_state_r)
+      2'd1: begin
+        h_consumer = h_consumer && step_known && (cons_slot_r == writer_slot) && u_ctrl.wr_busy_r
+                   && (cons_y_r + TWO < cons_frame.height)
+                   && (((stream_row_r == cons_y_r + TWO) && (stream_col_r == cons_c_r))
+                       || (cons_y_r == '0 && cons_c_r == '0 && stream_row_r == ONE
+                           && stream_col_r >= SIZE_W'(SP_WORD_PIXELS)));
+      end
+      2'd2: begin
+        h_consumer = h_consumer && step_known && (cons_y_r + TWO >= cons_frame.height)
+                   && (cons_y_r < cons_frame.height)
+                   && ((cons_slot_r == writer_slot && !u_ctrl.wr_busy_r)
+                       || (cons_slot_r == writer_slot - 1'b1 && u_ctrl.wr_busy_r
+                           && (stream_row_r < complete_row
+                               || (stream_row_r == complete_row && stream_col_r <= cons_c_r))));
+      end
+      2'd0: begin
+        h_consumer = h_consumer && (cons_y_r == '0) && (cons_c_r == '0) && (u_ctrl.cons_c_r == '0)
+                   && ((cons_slot_r == frame_head_r && !u_ctrl.wr_busy_r)
+                       || (cons_slot_r == writer_slot && u_ctrl.wr_busy_r
+                           && (stream_row_r == '0 || (stream_row_r == ONE
+                               && stream_col_r <= SIZE_W'(SP_WORD_PIXELS)))));
+      end
+      default: h_consumer = 1'b0;
+    endcase
+    if (u_ctrl.cons_state_r != 2'd0) begin
+      h_consumer = h_consumer && (u_ctrl.cons_y_r == cons_y_r) && (u_ctrl.cons_c_r == cons_c_r)
+                 && (u_ctrl.cons_width_r == cons_frame.width)
+                 && (u_ctrl.cons_height_r == cons_frame.height)
+                 && (u_ctrl.cons_ctx_r == cons_frame.ctx)
+                 && (u_ctrl.cons_rot_r == 2'(cons_frame.base + tag_t'(cons_y_r) + tag_t'(2)))
+                 && (read_word_r == WORD_ADDR_W'(cons_c_r >> 2)) && (cons_c_r < cons_frame.width);
+    end
+  end
+
+  // owed pixels against the output order
+  always_comb begin
+    h_owed = (u_ctrl.owed_r <= 2'd2) && (u_ctrl.owed_r != 2'd2 || cons_c_r == '0)
+           && (u_ctrl.owed_r == '0 || cons_c_r <= ONE);
+    if (u_ctrl.owed_r != '0) begin
+      h_owed = h_owed && prev_known && (out_slot_r == prev_slot) && (out_y_r == prev_y)
+             && (out_x_r == prev_frame.width - SIZE_W'(u_ctrl.owed_r))
+             && (u_ctrl.owed_ctx_r == prev_frame.ctx)
+             && (u_ctrl.owed_last_r == (prev_y == prev_frame.height - ONE));
+    end else begin
+      h_owed = h_owed && (out_slot_r == cons_slot_r) && (out_y_r == cons_y_r)
+             && (out_x_r == ((cons_c_r >= TWO) ? cons_c_r - TWO : '0));
+    end
+  end
+
+  // the last five pushes
+  always_comb begin
+    h_window = (pushes_r <= 3'd5);
+    if (u_ctrl.owed_r != '0 || (step_known && cons_y_r != '0) || (prev_known && cons_y_r == '0)) begin
+      h_window = h_window && (pushes_r == 3'd5);
+    end
+    if (step_known && cons_c_r < SIZE_W'(5)) begin
+      h_window = h_window && (pushes_r >= 3'(cons_c_r));
+    end else if (step_known) begin
+      h_window = h_window && (pushes_r == 3'd5);
+    end
+    for (int unsigned j = 0; j < SP_TAPS; j++) begin
+      logic signed [SIZE_W+1:0] col;
+      column_tag_t              expected;
+      logic                     known;
+      col = $signed({2'b00, cons_c_r}) - (SIZE_W + 2)'(j) - (SIZE_W + 2)'(1);
+      if (col >= 0) begin
+        expected = '{line: tag_t'(cons_frame.base + tag_t'(cons_y_r)), col: SIZE_W'(col)};
+        known    = step_known;
+      end else begin
+        expected = '{line: prev_line, col: SIZE_W'(col + $signed({2'b00, prev_frame.width}))};
+        known    = prev_known;
+      end
+      if (known && pushes_r > 3'(j) && window_r[SP_TAPS-1-j] != expected) begin
+        h_window = 1'b0;
+      end
+    end
+  end
+
+  // store words against the lines written
+  always_comb begin
+    h_store = 1'b1;
+    for (int unsigned lane = 0; lane < SP_STORE_LINES; lane++) begin
+      for (int unsigned word = 0; word < WORDS; word++) begin
+        tag_t age;
+        tag_t held;
+        age  = tag_t'(2'(line_r[1:0] - 2'(lane)));
+        held = line_r - age;
+        if (age == '0 && !(word == 0 && u_ctrl.wr_busy_r && stream_col_r >= SIZE_W'(SP_WORD_PIXELS))) begin
+          held = line_r - tag_t'(4);
+        end
+        if (step_known && tag_t'(held - cons_frame.base) <= tag_t'(line_r - cons_frame.base)
+            && tag_t'(line_r - cons_frame.base) <= tag_t'(12) && store_r[lane][word] != held) begin
+          h_store = 1'b0;
+        end
+      end
+    end
+  end
+
+  // the word held at the store output
+  always_comb begin
+    h_read = 1'b1;
+    if (u_ctrl.cons_state_r != 2'd0) begin
+      for (int unsigned k = 0; k < SP_STORE_LINES; k++) begin
+        logic signed [SIZE_W+1:0] row;
+        row = $signed({2'b00, cons_y_r}) + (SIZE_W + 2)'(k) - (SIZE_W + 2)'(2);
+        if (row >= 0 && row < $signed(
+                {2'b00, cons_frame.height}
+            ) && read_r[2'(u_ctrl.cons_rot_r+2'(k))] != tag_t'(cons_frame.base + tag_t'(row))) begin
+          h_read = 1'b0;
+        end
+      end
+    end
+  end
+
+  // completion progress against the bound
+  always_comb begin
+    h_ending = (ending_r == (live != '0 && (out_slot_r != writer_slot || !u_ctrl.wr_busy_r)));
+    if (ending_r) begin
+      h_ending = h_ending
+               && (ending_limit_r == (COUNT_W'(frame_r[out_slot_r].width) << 1) + COUNT_W'(2));
+      if (cons_slot_r == out_slot_r && u_ctrl.cons_state_r == 2'd2) begin
+        h_ending = h_ending && (ending_cycles_r == COUNT_W'(complete_row) *
+                   COUNT_W'(cons_frame.width) + COUNT_W'(cons_c_r));
+      end else begin
+        h_ending = h_ending && (u_ctrl.owed_r != '0) && (ending_cycles_r ==
+                   (COUNT_W'(frame_r[out_slot_r].width) << 1) + COUNT_W'(2'd2 - u_ctrl.owed_r));
+      end
+    end
+  end
+
   // ===========================================================================
   // Proof form
   // ===========================================================================
@@ -481,6 +725,13 @@ module vtnr_spatial_ctrl_props
         f_one_ending : assert (!ending_r);
       end
       f_no_overtake : assert (overtake_free);
+      h_writer_state : assert (h_writer);
+      h_consumer_state : assert (h_consumer);
+      h_owed_state : assert (h_owed);
+      h_window_state : assert (h_window);
+      h_store_state : assert (h_store);
+      h_read_state : assert (h_read);
+      h_ending_state : assert (h_ending);
       f_complete_bound : assert (ending_bound);
     end
   end
