@@ -124,14 +124,15 @@ cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS 
                         handles
 cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   15
                         handles
-spatial_prove           vtnr_spatial_ctrl, MAX_W 8,      k-induction, k 3  PASS   18
-                        frames 5 to 8 by 4 to 6
-spatial_cover           vtnr_spatial_ctrl, MAX_W 8       cover, depth 34   PASS   48
+spatial_prove           vtnr_spatial_ctrl, MAX_W 8,      k-induction, k 3  PASS   19
+                        frames 5 to 8 by 4 to 6, 4
+                        credits
+spatial_cover           vtnr_spatial_ctrl, MAX_W 8, 4    cover, depth 34   PASS   34
+                        credits
 ======================= ================================ ================= ====== =======
 
 The two spatial filter rows were measured by ``make formal-spatial`` alone,
-with one other proof task running on the machine. The cover time includes the
-prove task that ran before it in the same run.
+which ran both tasks side by side while other builds used the machine.
 
 The splitter, the slot ring, the median unit, the fine search, the loader, the
 composer stages and the sequencer have no size parameters of their own and are
@@ -509,9 +510,12 @@ wrapper that models the input stream in raster order, the frames the filter
 takes, the store contents as line numbers (modulo 16) per lane and word, the
 column steps of the consumer, the window as column numbers and the order of
 the outputs. Frames are 5 to 8 pixels wide and 4 to 6 lines high. ENABLE,
-the context tag, advance and output TREADY are free inputs, so frames of
-equal and of different width and ENABLE follow each other in any mix. The
-properties are listed below.
+the context tag and output TREADY are free inputs, so frames of equal and of
+different width and ENABLE follow each other in any mix. The take of a
+filtered pixel at the port is free as well, within the outputs issued and not
+yet taken. The credit limit is set to 4 instead of 16, so that a full count
+and the stall it causes are reached within the cover depth. The properties
+are listed below.
 
 ================== ============================================================
 Property           Claim
@@ -537,13 +541,18 @@ f_complete_bound   the last output of a frame is issued by the (2W + 2)-th
                    cycle of advance after its last pixel is taken, whatever
                    the next frame does, which is the unit's assertion
                    ``a_complete_bound``
+f_credit_bound     the outputs issued and not yet taken at the port never
+                   exceed the credit limit, so the output queue never fills
+f_credit_stall     without advance no filtered pixel is taken
 ================== ============================================================
 
 Together, ``f_column_rows``, ``f_write_column`` and ``f_window_columns`` show
 that every output is formed from the samples of its own clamped window, so no
 stored sample is overwritten before its last read. ``f_push_known``,
 ``f_out_known``, ``f_push_advance``, ``f_out_advance``, ``f_real_push`` and
-``f_one_ending`` keep the models in step with the unit.
+``f_one_ending`` keep the models in step with the unit. Advance is the
+controller's own credit test, so the sequencing properties hold for every
+pattern of output TREADY.
 
 The proof is unbounded, by k-induction at k = 3. The helpers tie the unit's
 writer to the stream position, the frame count to the frames whose outputs
@@ -553,8 +562,9 @@ at column 0 of line 2, ``CONS_COMPLETE`` with the next frame's lines 0 and 1
 at or behind it, ``CONS_WAIT`` before the next frame's first word of line 1),
 the owed pixels to the output order, the window to the last five steps, every
 store word to the line last written to it, the word held at the store output
-to the rows of the consumer line, and the completion count to the consumer's
-progress through the last two lines.
+to the rows of the consumer line, the completion count to the consumer's
+progress through the last two lines, and the credit count to the outputs not
+yet taken.
 
 The cover task shows that the assumptions leave the interesting states
 reachable. The steps at which it reaches them are listed below.
@@ -568,6 +578,7 @@ c_overlap        27     A pixel of the next frame's line 1 taken during the
                         completion
 c_frame_end      33     The last output of a frame issued
 c_tail_on_next   33     That output served by a step of the next frame
+c_credit_stall   18     A pixel of a filtered frame held for want of a credit
 ================ ====== =========================================================
 
 5 Input contracts

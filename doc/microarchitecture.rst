@@ -694,20 +694,23 @@ The spatial filter (``vtnr_spatial``) sits between the raster emitter and the
 AXI4-Stream output. It takes the emitter's ``px_t`` stream, keeps the four
 previous lines in a line store, forms a 5x5 window one column a cycle and
 computes the output of the specification's section 8.8 in a pipeline of
-twelve registers. A frame with its spatial ENABLE clear passes straight
-through. The table below lists its modules.
+twelve registers. The outputs wait in a queue of 16 entries ahead of a head
+register that drives the port. A frame with its spatial ENABLE clear passes
+straight through. The table below lists its modules.
 
 ===================== ========================================================
 Module                Content
 ===================== ========================================================
 vtnr_spatial_pkg      Clamp codes, window types and datapath widths
-vtnr_spatial_ctrl     Admission, writer and consumer positions, completion of
-                      a frame's last lines, owed pixels, pass-through select
+vtnr_spatial_ctrl     Admission, output credits, writer and consumer
+                      positions, completion of a frame's last lines, owed
+                      pixels, pass-through select
 vtnr_spatial_store    Four lane arrays, word assembly, column rotation
 vtnr_spatial_window   Entry register, vertical clamp, column sums, window
 vtnr_spatial_shape    Activities, means, direction, edge weight, blends and
                       the output register
-vtnr_spatial          Connections, output port select, sent pulses
+vtnr_spatial          Connections, output queue and head register, output
+                      port select, sent pulses
 ===================== ========================================================
 
 14.1 Line store
@@ -802,8 +805,9 @@ register and resets to pass-through.
 -------------
 
 The table below lists the registers of a pixel's path, from the cycle its
-column is taken. Every register moves when advance is high, which is when the
-output register is empty or taken.
+column is taken. The datapath registers have no enable and move in every
+cycle. A cycle without a column or an output carries an empty record, and the
+window shifts only for a column.
 
 ===== ====================== ====================================================
 Cycle Register               Content
@@ -822,30 +826,38 @@ Cycle Register               Content
 10    Stage 8                a - q, rounded
 11    Stage 9                (a - q) x STRENGTH
 12    Output                 Output pixel, flags and context
+13    Queue                  ``vtnr_fifo`` of 16 entries, pixel, flags, context
+14    Head                   Pixel, flags and context at the port
 ===== ====================== ====================================================
 
 Each multiply has a stage of its own. Stage 8 forms a - q in one addition as
 ``((m_i - q) x 256 + (m_d* - m_i) x k + 128) >> 8``, which equals the
 specification's two roundings because m_i - q is an integer, and the output
 register forms ``(q x 256 + (a - q) x STRENGTH + 128) >> 8`` likewise. An
-output pixel of line y leaves 12 cycles after the step of its column, and at
-full rate the last pixel of line y leaves 14 cycles after the last pixel of
+output pixel reaches the head register 14 cycles after it is issued, and at
+full rate the last pixel of line y leaves 16 cycles after the last pixel of
 line y + 2 is taken.
 
 14.5 Flow control, pass-through and reset
 -----------------------------------------
 
-Advance is ``!out_valid || i_m_tready``. When the output register holds a
-pixel that is not taken, every register stands still, no column step is made
-and ``o_px_ready`` is low. In pass-through mode ``o_m_tvalid`` is
+The controller counts the outputs issued and not yet taken at the port, and
+advance is that count below 16. Every output is issued with advance, so the
+queue never fills, and without advance no column step is made, no owed pixel
+is served and ``o_px_ready`` is low. ``i_m_tready`` reaches only the head
+register, the queue read and the count, so neither advance nor ``o_px_ready``
+in filter mode depends on it within the cycle. The count is 14 in steady state
+at full rate, so a stream that is taken in every cycle never waits for a
+credit. In pass-through mode ``o_m_tvalid`` is
 ``i_px_valid``, ``o_px_ready`` is ``i_m_tready`` and the payload is ``i_px``,
 selected by the pass-through register, with no register on the path.
 ``o_px_sent``, ``o_frame_sent`` and ``o_frame_sent_ctx`` are registered from
 the take at the output port in both modes.
 
-A reset clears the control state, the valid bits of every stage and the
-pass-through select, which resets to pass-through. Store words, gather
-registers and datapath values are not reset. ``o_m_tvalid`` and
+A reset clears the control state, the valid bits of every stage, the queue
+pointers, the credit count and the pass-through select, which resets to
+pass-through. Store words, gather registers, queue entries and datapath
+values are not reset. ``o_m_tvalid`` and
 ``o_px_ready`` are low in the cycle in which reset is sampled.
 
 14.6 Assertions
@@ -862,7 +874,15 @@ a_axis_hold            vtnr_spatial         An output not taken stays with its
                                             payload
 a_bypass_through       vtnr_spatial         In pass-through the handshakes are
                                             the port's own
-a_filter_stall         vtnr_spatial         A stalled output stops the input
+a_queue_room           vtnr_spatial         An output never meets a full queue
+a_queue_bound          vtnr_spatial         Queue and head hold at most 16
+                                            pixels
+a_filter_empty_in_     vtnr_spatial         Pass-through starts with the
+bypass                                      datapath, queue and head empty
+a_credit_bound         vtnr_spatial_ctrl    At most 16 outputs are issued and
+                                            not taken
+a_credit_stall         vtnr_spatial_ctrl    Without advance no output, step or
+                                            filtered pixel is taken
 a_no_overtake          vtnr_spatial_ctrl    A pixel of lines 0 and 1 taken
                                             during the completion lies at or
                                             behind the column it steps

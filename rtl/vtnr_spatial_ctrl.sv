@@ -8,14 +8,16 @@ module vtnr_spatial_ctrl
 #(
     parameter  int unsigned MAX_W       = MAX_WIDTH,
     parameter  int unsigned SIZE_W      = DIM_W,
+    parameter  int unsigned CREDITS     = SP_QUEUE_DEPTH,
+    localparam int unsigned CREDIT_W    = $clog2(CREDITS + 1),
     localparam int unsigned WORDS       = MAX_W / SP_WORD_PIXELS,
     localparam int unsigned WORD_ADDR_W = $clog2(WORDS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // every stage of the datapath moves when i_advance is high
-    input logic i_advance,
+    // a filtered pixel is taken at the output port
+    input logic i_out_taken,
     input logic i_m_tready,
 
     // raster stream and the settings of the presented pixel's frame
@@ -95,6 +97,10 @@ module vtnr_spatial_ctrl
   logic        [          1:0] frames_r;
   logic                        bypass_r;
 
+  // outputs issued and not yet taken at the port
+  logic        [ CREDIT_W-1:0] pending_r;
+  logic                        advance;
+
   logic                        stop_sof;
   logic                        sof_ok;
   logic                        filter_ready;
@@ -111,6 +117,25 @@ module vtnr_spatial_ctrl
   logic                        cons_row_last;
   logic        [   SIZE_W-1:0] out_x;
   clamp_e                      owed_clamp;
+
+  // ===========================================================================
+  // Output credits
+  // ===========================================================================
+
+  // Every output is issued against a place in the output queue, so the
+  // datapath never stops and output TREADY reaches only the queue head and
+  // this counter.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else if (o_out.valid && !i_out_taken) begin
+      pending_r <= pending_r + 1'b1;
+    end else if (!o_out.valid && i_out_taken) begin
+      pending_r <= pending_r - 1'b1;
+    end
+  end
+
+  assign advance = (pending_r < CREDIT_W'(CREDITS));
 
   // ===========================================================================
   // Admission
@@ -143,7 +168,7 @@ module vtnr_spatial_ctrl
     if (bypass_r) begin
       o_px_ready = i_rst_n && i_m_tready && !stop_sof;
     end else begin
-      o_px_ready = i_rst_n && i_advance && filter_ready;
+      o_px_ready = i_rst_n && advance && filter_ready;
     end
   end
 
@@ -228,9 +253,9 @@ module vtnr_spatial_ctrl
   assign next_frame_ready = wr_busy_r && (wr_row_r == ONE) && (wr_col_r >= FIRST_WORD_END);
 
   assign real_step = take && !i_px_sof && (wr_row_r >= TWO);
-  assign complete_step = i_advance && !bypass_r && (cons_state_r == CONS_COMPLETE);
+  assign complete_step = advance && !bypass_r && (cons_state_r == CONS_COMPLETE);
   assign cons_step = real_step || complete_step;
-  assign tail_out = i_advance && !bypass_r && (owed_r != '0) && !cons_step;
+  assign tail_out = advance && !bypass_r && (owed_r != '0) && !cons_step;
   assign cons_col_last = (cons_c_r == cons_width_r - ONE);
   assign cons_row_last = (cons_y_r == cons_height_r - ONE);
 
@@ -405,7 +430,7 @@ module vtnr_spatial_ctrl
       if (o_out.valid && o_out.eof) begin
         ending_r <= 1'b0;
       end
-      if (i_advance) begin
+      if (advance) begin
         ending_cycles_r <= ending_cycles_r + 1'b1;
       end
     end
@@ -464,9 +489,16 @@ module vtnr_spatial_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r != '0 |-> cons_c_r <= ONE);
   a_complete_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ending_r && i_advance && ending_cycles_r + 1'b1 == ending_limit_r |-> o_out.valid && o_out.eof);
+    ending_r && advance && ending_cycles_r + 1'b1 == ending_limit_r |-> o_out.valid && o_out.eof);
   a_one_ending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_px_eof |-> !ending_r);
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= CREDIT_W'(CREDITS));
+  a_taken_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_taken |-> pending_r != '0);
+  a_credit_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !advance |-> !o_out.valid && !o_push && (bypass_r || !o_px_ready));
   a_frames_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= FRAMES_MAX);
   a_sent_counted :

@@ -28,6 +28,15 @@ package vtnr_spatial_pkg;
   localparam int unsigned SP_DIRECTIONS = 4;  // horizontal, rising, vertical, falling
 
   // ===========================================================================
+  // Output queue
+  // ===========================================================================
+
+  // Outputs issued and not yet taken at the port never exceed the queue depth.
+  // Sixteen covers the 14 cycles from issue to port, so a full-rate stream
+  // never waits for a credit.
+  localparam int unsigned SP_QUEUE_DEPTH = 16;
+
+  // ===========================================================================
   // Types
   // ===========================================================================
 
@@ -67,6 +76,15 @@ package vtnr_spatial_pkg;
     logic             eol;
     logic             eof;
   } sp_out_t;
+
+  // a filtered pixel in the output queue
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic             sof;
+    logic             eol;
+    logic             eof;
+    sample_t          data;
+  } sp_queue_t;
 
   // ===========================================================================
   // Functions

@@ -14,8 +14,6 @@ module vtnr_spatial_shape
     input ctx_t [NUM_CTX-1:0] i_ctx_table,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // every stage moves when i_advance is high
-    input logic    i_advance,
     input window_t i_window,
     input sp_out_t i_out,
 
@@ -147,22 +145,20 @@ module vtnr_spatial_shape
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
-        for (int unsigned n = 0; n < STEPS; n++) begin
-          s1_step_r[d][n] <= (line_taps[d][n+1] > line_taps[d][n]) ?
-                             line_taps[d][n+1] - line_taps[d][n] :
-                             line_taps[d][n] - line_taps[d][n+1];
-        end
-        s1_dirsum_r[d] <= SP_DIRSUM_W'(line_taps[d][0]) + SP_DIRSUM_W'(line_taps[d][4])
-                        + ((SP_DIRSUM_W'(line_taps[d][1]) + SP_DIRSUM_W'(line_taps[d][2])
-                        + SP_DIRSUM_W'(line_taps[d][3])) << 1) + DIR_ROUND;
+    for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
+      for (int unsigned n = 0; n < STEPS; n++) begin
+        s1_step_r[d][n] <= (line_taps[d][n+1] > line_taps[d][n]) ?
+                           line_taps[d][n+1] - line_taps[d][n] :
+                           line_taps[d][n] - line_taps[d][n+1];
       end
-      for (int unsigned i = 0; i < SP_TAPS; i++) begin
-        s1_colsum_r[i] <= i_window[i].sum;
-      end
-      s1_centre_r <= i_window[2].taps[2];
+      s1_dirsum_r[d] <= SP_DIRSUM_W'(line_taps[d][0]) + SP_DIRSUM_W'(line_taps[d][4])
+                      + ((SP_DIRSUM_W'(line_taps[d][1]) + SP_DIRSUM_W'(line_taps[d][2])
+                      + SP_DIRSUM_W'(line_taps[d][3])) << 1) + DIR_ROUND;
     end
+    for (int unsigned i = 0; i < SP_TAPS; i++) begin
+      s1_colsum_r[i] <= i_window[i].sum;
+    end
+    s1_centre_r <= i_window[2].taps[2];
   end
 
   // ===========================================================================
@@ -176,15 +172,13 @@ module vtnr_spatial_shape
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
-        s2_act_r[d]  <= act_t'(s1_step_r[d][0]) + act_t'(s1_step_r[d][1])
-                      + act_t'(s1_step_r[d][2]) + act_t'(s1_step_r[d][3]);
-        s2_mean_r[d] <= PIXEL_W'(s1_dirsum_r[d] >> 3);
-      end
-      s2_iso_r    <= PIXEL_W'(iso_total >> ROUND_SHIFT);
-      s2_centre_r <= s1_centre_r;
+    for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
+      s2_act_r[d]  <= act_t'(s1_step_r[d][0]) + act_t'(s1_step_r[d][1])
+                    + act_t'(s1_step_r[d][2]) + act_t'(s1_step_r[d][3]);
+      s2_mean_r[d] <= PIXEL_W'(s1_dirsum_r[d] >> 3);
     end
+    s2_iso_r    <= PIXEL_W'(iso_total >> ROUND_SHIFT);
+    s2_centre_r <= s1_centre_r;
   end
 
   // ===========================================================================
@@ -193,28 +187,26 @@ module vtnr_spatial_shape
 
   // An equal activity keeps the direction listed first.
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      if (s2_act_r[DIR_R] < s2_act_r[DIR_H]) begin
-        s3_low_hr_r  <= s2_act_r[DIR_R];
-        s3_high_hr_r <= s2_act_r[DIR_H];
-        s3_mean_hr_r <= s2_mean_r[DIR_R];
-      end else begin
-        s3_low_hr_r  <= s2_act_r[DIR_H];
-        s3_high_hr_r <= s2_act_r[DIR_R];
-        s3_mean_hr_r <= s2_mean_r[DIR_H];
-      end
-      if (s2_act_r[DIR_F] < s2_act_r[DIR_V]) begin
-        s3_low_vf_r  <= s2_act_r[DIR_F];
-        s3_high_vf_r <= s2_act_r[DIR_V];
-        s3_mean_vf_r <= s2_mean_r[DIR_F];
-      end else begin
-        s3_low_vf_r  <= s2_act_r[DIR_V];
-        s3_high_vf_r <= s2_act_r[DIR_F];
-        s3_mean_vf_r <= s2_mean_r[DIR_V];
-      end
-      s3_iso_r    <= s2_iso_r;
-      s3_centre_r <= s2_centre_r;
+    if (s2_act_r[DIR_R] < s2_act_r[DIR_H]) begin
+      s3_low_hr_r  <= s2_act_r[DIR_R];
+      s3_high_hr_r <= s2_act_r[DIR_H];
+      s3_mean_hr_r <= s2_mean_r[DIR_R];
+    end else begin
+      s3_low_hr_r  <= s2_act_r[DIR_H];
+      s3_high_hr_r <= s2_act_r[DIR_R];
+      s3_mean_hr_r <= s2_mean_r[DIR_H];
     end
+    if (s2_act_r[DIR_F] < s2_act_r[DIR_V]) begin
+      s3_low_vf_r  <= s2_act_r[DIR_F];
+      s3_high_vf_r <= s2_act_r[DIR_V];
+      s3_mean_vf_r <= s2_mean_r[DIR_F];
+    end else begin
+      s3_low_vf_r  <= s2_act_r[DIR_V];
+      s3_high_vf_r <= s2_act_r[DIR_F];
+      s3_mean_vf_r <= s2_mean_r[DIR_V];
+    end
+    s3_iso_r    <= s2_iso_r;
+    s3_centre_r <= s2_centre_r;
   end
 
   // ===========================================================================
@@ -225,12 +217,10 @@ module vtnr_spatial_shape
   assign act_high = (s3_high_vf_r > s3_high_hr_r) ? s3_high_vf_r : s3_high_hr_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s4_contrast_r <= act_high - act_low;
-      s4_mean_r     <= (s3_low_vf_r < s3_low_hr_r) ? s3_mean_vf_r : s3_mean_hr_r;
-      s4_iso_r      <= s3_iso_r;
-      s4_centre_r   <= s3_centre_r;
-    end
+    s4_contrast_r <= act_high - act_low;
+    s4_mean_r     <= (s3_low_vf_r < s3_low_hr_r) ? s3_mean_vf_r : s3_mean_hr_r;
+    s4_iso_r      <= s3_iso_r;
+    s4_centre_r   <= s3_centre_r;
   end
 
   // ===========================================================================
@@ -243,18 +233,16 @@ module vtnr_spatial_shape
   assign over      = {1'b0, s4_contrast_r} - (SP_ACT_W + 1)'(threshold);
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      if (over[SP_ACT_W]) begin
-        s5_excess_r <= '0;
-      end else if (over[SP_ACT_W-1:0] > SP_ACT_W'(EXCESS_MAX)) begin
-        s5_excess_r <= EXCESS_MAX;
-      end else begin
-        s5_excess_r <= SP_EXCESS_W'(over);
-      end
-      s5_shape_diff_r <= diff_t'({1'b0, s4_mean_r}) - diff_t'({1'b0, s4_iso_r});
-      s5_base_diff_r  <= diff_t'({1'b0, s4_iso_r}) - diff_t'({1'b0, s4_centre_r});
-      s5_centre_r     <= s4_centre_r;
+    if (over[SP_ACT_W]) begin
+      s5_excess_r <= '0;
+    end else if (over[SP_ACT_W-1:0] > SP_ACT_W'(EXCESS_MAX)) begin
+      s5_excess_r <= EXCESS_MAX;
+    end else begin
+      s5_excess_r <= SP_EXCESS_W'(over);
     end
+    s5_shape_diff_r <= diff_t'({1'b0, s4_mean_r}) - diff_t'({1'b0, s4_iso_r});
+    s5_base_diff_r  <= diff_t'({1'b0, s4_iso_r}) - diff_t'({1'b0, s4_centre_r});
+    s5_centre_r     <= s4_centre_r;
   end
 
   // ===========================================================================
@@ -262,12 +250,10 @@ module vtnr_spatial_shape
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s6_gain_prod_r  <= PROD1_W'(s5_excess_r) * PROD1_W'(i_ctx_table[s5_out_r.ctx].cfg.sp_gain);
-      s6_shape_diff_r <= s5_shape_diff_r;
-      s6_base_diff_r  <= s5_base_diff_r;
-      s6_centre_r     <= s5_centre_r;
-    end
+    s6_gain_prod_r  <= PROD1_W'(s5_excess_r) * PROD1_W'(i_ctx_table[s5_out_r.ctx].cfg.sp_gain);
+    s6_shape_diff_r <= s5_shape_diff_r;
+    s6_base_diff_r  <= s5_base_diff_r;
+    s6_centre_r     <= s5_centre_r;
   end
 
   // ===========================================================================
@@ -278,11 +264,9 @@ module vtnr_spatial_shape
                        WEIGHT_ONE : SP_WEIGHT_W'(s6_gain_prod_r >> GAIN_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s7_shape_prod_r <= PROD2_W'(s6_shape_diff_r) * $signed({1'b0, edge_weight});
-      s7_base_diff_r  <= s6_base_diff_r;
-      s7_centre_r     <= s6_centre_r;
-    end
+    s7_shape_prod_r <= PROD2_W'(s6_shape_diff_r) * $signed({1'b0, edge_weight});
+    s7_base_diff_r  <= s6_base_diff_r;
+    s7_centre_r     <= s6_centre_r;
   end
 
   // ===========================================================================
@@ -296,10 +280,8 @@ module vtnr_spatial_shape
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s8_blend_diff_r <= SP_DIFF_W'(shaped_total >>> ROUND_SHIFT);
-      s8_centre_r     <= s7_centre_r;
-    end
+    s8_blend_diff_r <= SP_DIFF_W'(shaped_total >>> ROUND_SHIFT);
+    s8_centre_r     <= s7_centre_r;
   end
 
   // ===========================================================================
@@ -309,10 +291,8 @@ module vtnr_spatial_shape
   assign strength = i_ctx_table[s8_out_r.ctx].cfg.sp_strength;
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s9_blend_prod_r <= PROD2_W'(s8_blend_diff_r) * $signed({1'b0, strength});
-      s9_centre_r     <= s8_centre_r;
-    end
+    s9_blend_prod_r <= PROD2_W'(s8_blend_diff_r) * $signed({1'b0, strength});
+    s9_centre_r     <= s8_centre_r;
   end
 
   // ===========================================================================
@@ -326,9 +306,7 @@ module vtnr_spatial_shape
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      pixel_r <= PIXEL_W'(out_total >>> ROUND_SHIFT);
-    end
+    pixel_r <= PIXEL_W'(out_total >>> ROUND_SHIFT);
   end
 
   // ===========================================================================
@@ -347,7 +325,7 @@ module vtnr_spatial_shape
       s8_out_r <= '0;
       s9_out_r <= '0;
       out_r    <= '0;
-    end else if (i_advance) begin
+    end else begin
       s1_out_r <= i_out;
       s2_out_r <= s1_out_r;
       s3_out_r <= s2_out_r;
@@ -388,13 +366,11 @@ module vtnr_spatial_shape
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      least_r[0]    <= least;
-      greatest_r[0] <= greatest;
-      for (int unsigned stage = 1; stage < STAGES; stage++) begin
-        least_r[stage]    <= least_r[stage-1];
-        greatest_r[stage] <= greatest_r[stage-1];
-      end
+    least_r[0]    <= least;
+    greatest_r[0] <= greatest;
+    for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      least_r[stage]    <= least_r[stage-1];
+      greatest_r[stage] <= greatest_r[stage-1];
     end
   end
 

@@ -9,9 +9,6 @@ module vtnr_spatial_window
     input logic i_clk,
     input logic i_rst_n,
 
-    // every stage moves when i_advance is high
-    input logic i_advance,
-
     // one column a push, the arriving pixel below the four stored lines
     input logic                         i_push,
     input sample_t [SP_STORE_LINES-1:0] i_column,
@@ -48,17 +45,15 @@ module vtnr_spatial_window
     if (!i_rst_n) begin
       entry_valid_r <= 1'b0;
       entry_out_r   <= '0;
-    end else if (i_advance) begin
+    end else begin
       entry_valid_r <= i_push;
       entry_out_r   <= i_out;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      entry_taps_r   <= {i_arrive, i_column};
-      entry_vclamp_r <= i_vclamp;
-    end
+    entry_taps_r   <= {i_arrive, i_column};
+    entry_vclamp_r <= i_vclamp;
   end
 
   // ===========================================================================
@@ -82,7 +77,7 @@ module vtnr_spatial_window
 
   // Only pushes enter the window, so a bubble never splits two columns.
   always_ff @(posedge i_clk) begin
-    if (i_advance && entry_valid_r) begin
+    if (entry_valid_r) begin
       for (int unsigned i = 0; i < SP_TAPS - 1; i++) begin
         window_r[i] <= window_r[i+1];
       end
@@ -93,7 +88,7 @@ module vtnr_spatial_window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_out_r <= '0;
-    end else if (i_advance) begin
+    end else begin
       window_out_r <= entry_out_r;
     end
   end

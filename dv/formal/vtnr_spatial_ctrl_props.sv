@@ -6,14 +6,15 @@ module vtnr_spatial_ctrl_props
   import vtnr_pkg::*;
   import vtnr_spatial_pkg::*;
 #(
-    parameter int unsigned MAX_W = 8,
-    parameter int unsigned MIN_W = 5,
-    parameter int unsigned MIN_H = 4,
-    parameter int unsigned MAX_H = 6
+    parameter int unsigned MAX_W   = 8,
+    parameter int unsigned MIN_W   = 5,
+    parameter int unsigned MIN_H   = 4,
+    parameter int unsigned MAX_H   = 6,
+    parameter int unsigned CREDITS = 4
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
-    input logic             i_advance,
+    input logic             i_out_taken,
     input logic             i_m_tready,
     input logic             i_px_valid,
     input logic [CTX_W-1:0] i_px_ctx,
@@ -78,12 +79,13 @@ module vtnr_spatial_ctrl_props
   sp_out_t                   o_out;
 
   vtnr_spatial_ctrl #(
-      .MAX_W (MAX_W),
-      .SIZE_W(SIZE_W)
+      .MAX_W  (MAX_W),
+      .SIZE_W (SIZE_W),
+      .CREDITS(CREDITS)
   ) u_ctrl (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_advance    (i_advance),
+      .i_out_taken  (i_out_taken),
       .i_m_tready   (i_m_tready),
       .i_px_valid   (i_px_valid),
       .o_px_ready   (o_px_ready),
@@ -378,6 +380,26 @@ module vtnr_spatial_ctrl_props
   end
 
   // ===========================================================================
+  // Output credits
+  // ===========================================================================
+
+  localparam int unsigned UNTAKEN_W = $clog2(CREDITS + 2);
+
+  // outputs issued and not yet taken at the port
+  logic [UNTAKEN_W-1:0] untaken_r;
+  logic                 advance;
+
+  assign advance = u_ctrl.advance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      untaken_r <= '0;
+    end else begin
+      untaken_r <= untaken_r + UNTAKEN_W'(o_out.valid) - UNTAKEN_W'(i_out_taken);
+    end
+  end
+
+  // ===========================================================================
   // Completion bound
   // ===========================================================================
 
@@ -401,14 +423,14 @@ module vtnr_spatial_ctrl_props
       if (o_out.valid && o_out.eof) begin
         ending_r <= 1'b0;
       end
-      if (i_advance) begin
+      if (advance) begin
         ending_cycles_r <= ending_cycles_r + 1'b1;
       end
     end
   end
 
   assign ending_bound = !ending_r || ((ending_cycles_r < ending_limit_r) &&
-                                      ((ending_cycles_r + 1'b1 != ending_limit_r) || !i_advance ||
+                                      ((ending_cycles_r + 1'b1 != ending_limit_r) || !advance ||
                                        (o_out.valid && o_out.eof)));
 
   // ===========================================================================
@@ -695,6 +717,9 @@ module vtnr_spatial_ctrl_props
     if (i_frame_sent) begin
       assume (unsent_r != '0);
     end
+    if (i_out_taken) begin
+      assume (untaken_r != '0);
+    end
   end
 
   always_comb begin
@@ -708,7 +733,7 @@ module vtnr_spatial_ctrl_props
         f_out_known : assert (out_known);
         f_window_columns : assert (window_match);
         f_out_order : assert (flags_match);
-        f_out_advance : assert (i_advance);
+        f_out_advance : assert (advance);
       end
       if (take) begin
         f_write_column :
@@ -716,8 +741,13 @@ module vtnr_spatial_ctrl_props
                 o_wr_flush == (take_col[1:0] == 2'd3 || px_eol));
       end
       if (o_push) begin
-        f_push_advance : assert (i_advance);
+        f_push_advance : assert (advance);
       end
+      if (!advance) begin
+        f_credit_stall : assert (!o_px_ready || o_bypass);
+      end
+      f_credit_bound : assert (untaken_r <= UNTAKEN_W'(CREDITS));
+      h_credit_count : assert (u_ctrl.pending_r == untaken_r);
       if (real_take) begin
         f_real_push : assert (o_push);
       end
@@ -742,6 +772,7 @@ module vtnr_spatial_ctrl_props
       c_frame_end : cover (o_out.valid && o_out.eof);
       c_tail_on_next : cover (real_take && o_out.valid && o_out.eof);
       c_ahead_tail : cover (o_out.valid && o_out.hclamp == CLAMP_AHEAD2_HIGH0);
+      c_credit_stall : cover (i_px_valid && stream_busy_r && !o_bypass && !advance);
     end
   end
 `endif
