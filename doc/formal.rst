@@ -154,7 +154,7 @@ The deliberate test bugs below were each applied to a copy of the RTL and run
 through a copy of the named prove task outside the Makefile. The copies are
 not kept. Except for the loader, every bug failed the induction step, which
 fails the task without a trace from reset. Run as a bounded check of depth 34,
-the two spatial filter bugs also fail from reset, on ``f_no_overtake`` at
+the first two spatial filter bugs also fail from reset, on ``f_no_overtake`` at
 step 22 and on ``f_complete_bound`` at step 33.
 
 ============================================== =============== =================
@@ -174,6 +174,7 @@ spatial completion held while a pixel is       spatial_prove   h_ending_state
 offered
 spatial owed pixels served only in             spatial_prove   h_ending_state
 ``CONS_INPUT``
+spatial credit limit one above the queue depth spatial_prove   f_credit_bound
 ============================================== =============== =================
 
 4 Properties
