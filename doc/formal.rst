@@ -124,10 +124,10 @@ cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS 
                         handles
 cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   15
                         handles
-spatial_prove           vtnr_spatial_ctrl, MAX_W 8,      k-induction, k 3  PASS   19
+spatial_prove           vtnr_spatial_ctrl, MAX_W 8,      k-induction, k 3  PASS   17
                         frames 5 to 8 by 4 to 6, 4
                         credits
-spatial_cover           vtnr_spatial_ctrl, MAX_W 8, 4    cover, depth 34   PASS   34
+spatial_cover           vtnr_spatial_ctrl, MAX_W 8, 4    cover, depth 34   PASS   39
                         credits
 ======================= ================================ ================= ====== =======
 
@@ -564,8 +564,8 @@ at or behind it, ``CONS_WAIT`` before the next frame's first word of line 1),
 the owed pixels to the output order, the window to the last five steps, every
 store word to the line last written to it, the word held at the store output
 to the rows of the consumer line, the completion count to the consumer's
-progress through the last two lines, and the credit count to the outputs not
-yet taken.
+progress through the last two lines, the read address register to the
+consumer's column, and the credit count to the outputs not yet taken.
 
 The cover task shows that the assumptions leave the interesting states
 reachable. The steps at which it reaches them are listed below.

@@ -725,7 +725,10 @@ never selected. The reader fetches the same word of all four lanes at once
 and rotates the lanes so that entry 0 is the oldest line. The read of word
 m + 1 is issued by the column step that uses the last column of word m, and
 the read of word 0 of the next line by the step that ends the line, so the
-store output holds a word for as long as the steps use it.
+store output holds a word for as long as the steps use it. The read address
+is a register that always holds the word the consumer's next read will
+fetch, and only the read enable waits for the step, because the address
+drives the address pins of every store macro.
 
 A lane is written without reading the others, which is the reason for one
 array a lane instead of one 64-bit word a column holding all four lines. Lines
@@ -830,13 +833,18 @@ Cycle Register               Content
 14    Head                   Pixel, flags and context at the port
 ===== ====================== ====================================================
 
-Each multiply has a stage of its own. Stage 8 forms a - q in one addition as
-``((m_i - q) x 256 + (m_d* - m_i) x k + 128) >> 8``, which equals the
-specification's two roundings because m_i - q is an integer, and the output
-register forms ``(q x 256 + (a - q) x STRENGTH + 128) >> 8`` likewise. An
-output pixel reaches the head register 14 cycles after it is issued, and at
-full rate the last pixel of line y leaves 16 cycles after the last pixel of
-line y + 2 is taken.
+The horizontal clamp is decoded into one-hot column selects as the output
+enters the window register, so the window reaches stage 1 through a single
+AND-OR level. THRESHOLD, GAIN and STRENGTH of the output's context are copied
+one stage ahead of their use, so the context select never precedes the
+subtract or a multiply. Each multiply has a stage of its own. Stage 8 forms
+a - q in one addition as ``((m_i - q) x 256 + (m_d* - m_i) x k + 128) >> 8``,
+which equals the specification's two roundings because m_i - q is an
+integer, and the output register forms
+``(q x 256 + (a - q) x STRENGTH + 128) >> 8`` likewise. An output pixel
+reaches the head register 14 cycles after it is issued, and at full rate the
+last pixel of line y leaves 16 cycles after the last pixel of line y + 2 is
+taken.
 
 14.5 Flow control, pass-through and reset
 -----------------------------------------
@@ -883,6 +891,11 @@ a_credit_bound         vtnr_spatial_ctrl    At most 16 outputs are issued and
                                             not taken
 a_credit_stall         vtnr_spatial_ctrl    Without advance no output, step or
                                             filtered pixel is taken
+a_read_word            vtnr_spatial_ctrl    The read address register holds
+                                            the word of the consumer's next
+                                            read
+a_select_clamp         vtnr_spatial_window  The one-hot selects give the
+                                            clamped window of the output
 a_no_overtake          vtnr_spatial_ctrl    A pixel of lines 0 and 1 taken
                                             during the completion lies at or
                                             behind the column it steps

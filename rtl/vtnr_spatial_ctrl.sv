@@ -71,52 +71,55 @@ module vtnr_spatial_ctrl
   localparam logic [1:0] FRAMES_MAX = 2'd2;
 
   // writer, the frame at the input
-  logic                        wr_busy_r;
-  logic        [    CTX_W-1:0] wr_ctx_r;
-  logic        [   SIZE_W-1:0] wr_width_r;
-  logic        [   SIZE_W-1:0] wr_height_r;
-  logic        [   SIZE_W-1:0] wr_row_r;
-  logic        [   SIZE_W-1:0] wr_col_r;
-  logic        [SP_LANE_W-1:0] wr_lane_r;
-  logic        [SP_LANE_W-1:0] wr_base_r;
+  logic                          wr_busy_r;
+  logic        [      CTX_W-1:0] wr_ctx_r;
+  logic        [     SIZE_W-1:0] wr_width_r;
+  logic        [     SIZE_W-1:0] wr_height_r;
+  logic        [     SIZE_W-1:0] wr_row_r;
+  logic        [     SIZE_W-1:0] wr_col_r;
+  logic        [  SP_LANE_W-1:0] wr_lane_r;
+  logic        [  SP_LANE_W-1:0] wr_base_r;
 
   // consumer, the frame whose output lines are formed
-  cons_state_e                 cons_state_r;
-  logic        [    CTX_W-1:0] cons_ctx_r;
-  logic        [   SIZE_W-1:0] cons_width_r;
-  logic        [   SIZE_W-1:0] cons_height_r;
-  logic        [   SIZE_W-1:0] cons_y_r;
-  logic        [   SIZE_W-1:0] cons_c_r;
-  logic        [SP_LANE_W-1:0] cons_rot_r;
+  cons_state_e                   cons_state_r;
+  logic        [      CTX_W-1:0] cons_ctx_r;
+  logic        [     SIZE_W-1:0] cons_width_r;
+  logic        [     SIZE_W-1:0] cons_height_r;
+  logic        [     SIZE_W-1:0] cons_y_r;
+  logic        [     SIZE_W-1:0] cons_c_r;
+  logic        [  SP_LANE_W-1:0] cons_rot_r;
 
   // last two pixels of the line before
-  logic        [          1:0] owed_r;
-  logic        [    CTX_W-1:0] owed_ctx_r;
-  logic                        owed_last_r;
+  logic        [            1:0] owed_r;
+  logic        [      CTX_W-1:0] owed_ctx_r;
+  logic                          owed_last_r;
 
-  logic        [          1:0] frames_r;
-  logic                        bypass_r;
+  logic        [            1:0] frames_r;
+  logic                          bypass_r;
 
   // outputs issued and not yet taken at the port
-  logic        [ CREDIT_W-1:0] pending_r;
-  logic                        advance;
+  logic        [   CREDIT_W-1:0] pending_r;
+  logic                          advance;
 
-  logic                        stop_sof;
-  logic                        sof_ok;
-  logic                        filter_ready;
-  logic                        take;
-  logic        [   SIZE_W-1:0] take_col;
-  logic                        take_col_last;
-  logic                        next_frame_ready;
+  logic                          stop_sof;
+  logic                          sof_ok;
+  logic                          filter_ready;
+  logic                          take;
+  logic        [     SIZE_W-1:0] take_col;
+  logic                          take_col_last;
+  logic                          next_frame_ready;
 
-  logic                        real_step;
-  logic                        complete_step;
-  logic                        cons_step;
-  logic                        tail_out;
-  logic                        cons_col_last;
-  logic                        cons_row_last;
-  logic        [   SIZE_W-1:0] out_x;
-  clamp_e                      owed_clamp;
+  logic                          real_step;
+  logic                          complete_step;
+  logic                          cons_step;
+  logic                          tail_out;
+  logic                          cons_col_last;
+  logic                          cons_row_last;
+  logic        [     SIZE_W-1:0] out_x;
+  clamp_e                        owed_clamp;
+
+  logic        [WORD_ADDR_W-1:0] rd_word_r;
+  logic        [WORD_ADDR_W-1:0] rd_word_nxt;
 
   // ===========================================================================
   // Output credits
@@ -315,19 +318,54 @@ module vtnr_spatial_ctrl
   // The read of a word is issued by the step that uses the word before, so
   // the store output holds the word for as long as the consumer is on it.
   always_comb begin
-    o_rd_en   = 1'b0;
-    o_rd_word = '0;
+    o_rd_en = 1'b0;
     if (cons_state_r == CONS_WAIT) begin
       o_rd_en = next_frame_ready;
     end else if (cons_step) begin
       if (cons_col_last) begin
         o_rd_en = !(cons_state_r == CONS_COMPLETE && cons_row_last) || next_frame_ready;
       end else if (cons_c_r[SP_INDEX_W-1:0] == '1) begin
-        o_rd_en   = 1'b1;
-        o_rd_word = WORD_ADDR_W'((cons_c_r >> SP_INDEX_W) + ONE);
+        o_rd_en = 1'b1;
       end
     end
   end
+
+  // The read address is kept ready in a register for the consumer's next
+  // column, because it drives the address pins of every store macro and must
+  // not wait for the take of the arriving pixel.
+  function automatic logic [WORD_ADDR_W-1:0] read_word(input logic [SIZE_W-1:0] col,
+                                                       input logic [SIZE_W-1:0] width);
+    return (col == width - ONE) ? '0 : WORD_ADDR_W'((col >> SP_INDEX_W) + ONE);
+  endfunction
+
+  always_comb begin
+    rd_word_nxt = rd_word_r;
+    if (cons_state_r == CONS_WAIT) begin
+      if (next_frame_ready) begin
+        rd_word_nxt = read_word('0, wr_width_r);
+      end
+    end else if (cons_step) begin
+      if (!cons_col_last) begin
+        rd_word_nxt = read_word(cons_c_r + ONE, cons_width_r);
+      end else if (cons_state_r != CONS_COMPLETE || !cons_row_last) begin
+        rd_word_nxt = read_word('0, cons_width_r);
+      end else if (next_frame_ready) begin
+        rd_word_nxt = read_word('0, wr_width_r);
+      end else begin
+        rd_word_nxt = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_word_r <= '0;
+    end else begin
+      rd_word_r <= rd_word_nxt;
+    end
+  end
+
+  assign o_rd_word = rd_word_r;
 
   // ===========================================================================
   // Owed pixels
@@ -509,6 +547,11 @@ module vtnr_spatial_ctrl
   a_wait_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cons_state_r == CONS_WAIT && wr_busy_r |-> wr_row_r < TWO);
+  a_read_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_word_r == ((cons_state_r == CONS_WAIT) ? '0 : read_word(
+      cons_c_r, cons_width_r
+  )));
   a_read_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_en |-> 32'(o_rd_word) * SP_WORD_PIXELS < 32'(MAX_W));

@@ -87,6 +87,7 @@ module vtnr_spatial_shape
   sample_t                                           s4_mean_r;
   sample_t                                           s4_iso_r;
   sample_t                                           s4_centre_r;
+  logic        [SP_THRESHOLD_W-1:0]                  s4_threshold_r;
   act_t                                              act_low;
   act_t                                              act_high;
 
@@ -96,7 +97,7 @@ module vtnr_spatial_shape
   diff_t                                             s5_shape_diff_r;
   diff_t                                             s5_base_diff_r;
   sample_t                                           s5_centre_r;
-  logic        [SP_THRESHOLD_W-1:0]                  threshold;
+  logic        [     SP_GAIN_W-1:0]                  s5_gain_r;
   logic        [        SP_ACT_W:0]                  over;
 
   // stage 6: excess times gain
@@ -123,7 +124,7 @@ module vtnr_spatial_shape
   sp_out_t                                           s9_out_r;
   logic signed [       PROD2_W-1:0]                  s9_blend_prod_r;
   sample_t                                           s9_centre_r;
-  logic        [    STRENGTH_W-1:0]                  strength;
+  logic        [    STRENGTH_W-1:0]                  s8_strength_r;
 
   // output register
   sp_out_t                                           out_r;
@@ -216,11 +217,14 @@ module vtnr_spatial_shape
   assign act_low  = (s3_low_vf_r < s3_low_hr_r) ? s3_low_vf_r : s3_low_hr_r;
   assign act_high = (s3_high_vf_r > s3_high_hr_r) ? s3_high_vf_r : s3_high_hr_r;
 
+  // Each setting is copied one stage ahead of its use, so the context select
+  // stays out of the subtract and the multiplies.
   always_ff @(posedge i_clk) begin
-    s4_contrast_r <= act_high - act_low;
-    s4_mean_r     <= (s3_low_vf_r < s3_low_hr_r) ? s3_mean_vf_r : s3_mean_hr_r;
-    s4_iso_r      <= s3_iso_r;
-    s4_centre_r   <= s3_centre_r;
+    s4_threshold_r <= i_ctx_table[s3_out_r.ctx].cfg.sp_threshold;
+    s4_contrast_r  <= act_high - act_low;
+    s4_mean_r      <= (s3_low_vf_r < s3_low_hr_r) ? s3_mean_vf_r : s3_mean_hr_r;
+    s4_iso_r       <= s3_iso_r;
+    s4_centre_r    <= s3_centre_r;
   end
 
   // ===========================================================================
@@ -229,8 +233,7 @@ module vtnr_spatial_shape
 
   // Saturating at 4,096 is exact, because the edge weight already reaches 256
   // there for every gain above zero.
-  assign threshold = i_ctx_table[s4_out_r.ctx].cfg.sp_threshold;
-  assign over      = {1'b0, s4_contrast_r} - (SP_ACT_W + 1)'(threshold);
+  assign over = {1'b0, s4_contrast_r} - (SP_ACT_W + 1)'(s4_threshold_r);
 
   always_ff @(posedge i_clk) begin
     if (over[SP_ACT_W]) begin
@@ -243,6 +246,7 @@ module vtnr_spatial_shape
     s5_shape_diff_r <= diff_t'({1'b0, s4_mean_r}) - diff_t'({1'b0, s4_iso_r});
     s5_base_diff_r  <= diff_t'({1'b0, s4_iso_r}) - diff_t'({1'b0, s4_centre_r});
     s5_centre_r     <= s4_centre_r;
+    s5_gain_r       <= i_ctx_table[s4_out_r.ctx].cfg.sp_gain;
   end
 
   // ===========================================================================
@@ -250,7 +254,7 @@ module vtnr_spatial_shape
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    s6_gain_prod_r  <= PROD1_W'(s5_excess_r) * PROD1_W'(i_ctx_table[s5_out_r.ctx].cfg.sp_gain);
+    s6_gain_prod_r  <= PROD1_W'(s5_excess_r) * PROD1_W'(s5_gain_r);
     s6_shape_diff_r <= s5_shape_diff_r;
     s6_base_diff_r  <= s5_base_diff_r;
     s6_centre_r     <= s5_centre_r;
@@ -282,16 +286,15 @@ module vtnr_spatial_shape
   always_ff @(posedge i_clk) begin
     s8_blend_diff_r <= SP_DIFF_W'(shaped_total >>> ROUND_SHIFT);
     s8_centre_r     <= s7_centre_r;
+    s8_strength_r   <= i_ctx_table[s7_out_r.ctx].cfg.sp_strength;
   end
 
   // ===========================================================================
   // Stage 9: difference times strength
   // ===========================================================================
 
-  assign strength = i_ctx_table[s8_out_r.ctx].cfg.sp_strength;
-
   always_ff @(posedge i_clk) begin
-    s9_blend_prod_r <= PROD2_W'(s8_blend_diff_r) * $signed({1'b0, strength});
+    s9_blend_prod_r <= PROD2_W'(s8_blend_diff_r) * $signed({1'b0, s8_strength_r});
     s9_centre_r     <= s8_centre_r;
   end
 
@@ -382,7 +385,7 @@ module vtnr_spatial_shape
     s9_out_r.valid |-> out_total >= 0 && (out_total >>> ROUND_SHIFT) <= ACC_W'(2 ** PIXEL_W - 1));
   a_strength_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s8_out_r.valid |-> strength <= STRENGTH_W'(SP_WEIGHT_ONE));
+    s8_out_r.valid |-> s8_strength_r <= STRENGTH_W'(SP_WEIGHT_ONE));
   a_contrast_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_out_r.valid |-> act_high >= act_low);
 `endif

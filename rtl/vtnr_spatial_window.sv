@@ -25,17 +25,20 @@ module vtnr_spatial_window
   // Signals
   // ===========================================================================
 
-  logic                      entry_valid_r;
-  taps_t                     entry_taps_r;
-  clamp_e                    entry_vclamp_r;
-  sp_out_t                   entry_out_r;
+  logic                                   entry_valid_r;
+  taps_t                                  entry_taps_r;
+  clamp_e                                 entry_vclamp_r;
+  sp_out_t                                entry_out_r;
 
-  taps_t                     column_taps;
-  logic    [SP_COLSUM_W-1:0] column_sum;
-  column_t                   entry_column;
+  taps_t                                  column_taps;
+  logic    [SP_COLSUM_W-1:0]              column_sum;
+  column_t                                entry_column;
 
-  window_t                   window_r;
-  sp_out_t                   window_out_r;
+  window_t                                window_r;
+  sp_out_t                                window_out_r;
+
+  // source columns of each window column, one-hot
+  logic    [    SP_TAPS-1:0][SP_TAPS-1:0] select_r;
 
   // ===========================================================================
   // Entry register
@@ -93,14 +96,38 @@ module vtnr_spatial_window
     end
   end
 
-  assign o_window = clamp_window(window_r, window_out_r.hclamp);
-  assign o_out    = window_out_r;
+  // The horizontal clamp is decoded as the output enters the window stage,
+  // so the window reaches the datapath through one AND-OR level instead of
+  // a decode that fans out to every column.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < SP_TAPS; i++) begin
+      for (int unsigned j = 0; j < SP_TAPS; j++) begin
+        select_r[i][j] <= (clamp_source(entry_out_r.hclamp, i) == j);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < SP_TAPS; i++) begin
+      o_window[i] = '0;
+      for (int unsigned j = 0; j < SP_TAPS; j++) begin
+        o_window[i] = o_window[i] | (window_r[j] & {$bits(column_t) {select_r[i][j]}});
+      end
+    end
+  end
+
+  assign o_out = window_out_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_select_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_out_r.valid |-> o_window == clamp_window(
+      window_r, window_out_r.hclamp
+  ));
   a_push_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_push && i_out.valid |-> i_out.hclamp inside {CLAMP_NONE, CLAMP_LOW0, CLAMP_LOW1, CLAMP_HIGH1,

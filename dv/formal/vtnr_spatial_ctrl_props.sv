@@ -748,6 +748,10 @@ module vtnr_spatial_ctrl_props
       end
       f_credit_bound : assert (untaken_r <= UNTAKEN_W'(CREDITS));
       h_credit_count : assert (u_ctrl.pending_r == untaken_r);
+      h_read_address :
+      assert (u_ctrl.rd_word_r == ((u_ctrl.cons_state_r == 2'd0 ||
+              u_ctrl.cons_c_r == u_ctrl.cons_width_r - ONE) ? '0 :
+              WORD_ADDR_W'((u_ctrl.cons_c_r >> 2) + ONE)));
       if (real_take) begin
         f_real_push : assert (o_push);
       end
