@@ -5,11 +5,12 @@ Villach-TNR Formal Proofs
 1 Design
 ========
 
-Thirteen units are proved with SymbiYosys at small or shipped sizes: the flop
+Fourteen units are proved with SymbiYosys at small or shipped sizes: the flop
 FIFO, the RAM FIFO, the DMA burst splitter, the DMA arbiter, the DMA
 outstanding burst pool, the slot ring of the sequencer, the median unit, the
 fine search and its loader, the front and refinement stages of the composer,
-the sequencer with its slot ring, and the slot bookkeeping of the tile cache.
+the sequencer with its slot ring, the slot bookkeeping of the tile cache, and
+the line and frame sequencing of the spatial filter.
 Each proof reads the unit's own RTL through the slang front end of Yosys and
 places it in a property wrapper in ``dv/formal/``. The wrapper holds a
 reference model written from the unit's contract, the input contracts as
@@ -123,7 +124,15 @@ cache_slots_prove       vtnr_cache_slots, 8 tiles, 4     k-induction, k 1  PASS 
                         handles
 cache_slots_cover       vtnr_cache_slots, 8 tiles, 4     cover, depth 12   PASS   15
                         handles
+spatial_prove           vtnr_spatial_ctrl, MAX_W 8,      k-induction, k 3  PASS   17
+                        frames 5 to 8 by 4 to 6, 4
+                        credits
+spatial_cover           vtnr_spatial_ctrl, MAX_W 8, 4    cover, depth 34   PASS   39
+                        credits
 ======================= ================================ ================= ====== =======
+
+The two spatial filter rows were measured by ``make formal-spatial`` alone,
+which ran both tasks side by side while other builds used the machine.
 
 The splitter, the slot ring, the median unit, the fine search, the loader, the
 composer stages and the sequencer have no size parameters of their own and are
@@ -144,7 +153,9 @@ read DMA   6         32    2 each          16 each
 The deliberate test bugs below were each applied to a copy of the RTL and run
 through a copy of the named prove task outside the Makefile. The copies are
 not kept. Except for the loader, every bug failed the induction step, which
-fails the task without a trace from reset.
+fails the task without a trace from reset. Run as a bounded check of depth 34,
+the first two spatial filter bugs also fail from reset, on ``f_no_overtake`` at
+step 22 and on ``f_complete_bound`` at step 33.
 
 ============================================== =============== =================
 Deliberate test bug                            Task            Failed property
@@ -159,6 +170,11 @@ loader ``o_done`` without the line count       fine_load       f_done_settled,
                                                                step 2 from reset
 refinement final state without the drain       composer_refine h_drained
 refinement winner flags of reference 0 only    composer_refine h_best_range
+spatial completion held while a pixel is       spatial_prove   h_ending_state
+offered
+spatial owed pixels served only in             spatial_prove   h_ending_state
+``CONS_INPUT``
+spatial credit limit one above the queue depth spatial_prove   f_credit_bound
 ============================================== =============== =================
 
 4 Properties
@@ -487,6 +503,85 @@ that takes two off a pin count at each unpin was run through a copy of the
 prove task outside the Makefile, and the induction step failed on
 ``f_pin_count`` in 18 s. The copy is not kept.
 
+4.14 Spatial filter sequencing
+------------------------------
+
+The proof places ``vtnr_spatial_ctrl`` at MAX_W = 8 with 4-bit sizes in a
+wrapper that models the input stream in raster order, the frames the filter
+takes, the store contents as line numbers (modulo 16) per lane and word, the
+column steps of the consumer, the window as column numbers and the order of
+the outputs. Frames are 5 to 8 pixels wide and 4 to 6 lines high. ENABLE,
+the context tag and output TREADY are free inputs, so frames of equal and of
+different width and ENABLE follow each other in any mix. The take of a
+filtered pixel at the port is free as well, within the outputs issued and not
+yet taken. The credit limit is set to 4 instead of 16, so that a full count
+and the stall it causes are reached within the cover depth. The properties
+are listed below.
+
+================== ============================================================
+Property           Claim
+================== ============================================================
+f_column_rows      every column step takes, from the word held at the store
+                   output, the line of each row its vertical clamp uses, at
+                   the word and column of its position
+f_push_position    a step with a taken pixel is that pixel's own column two
+                   lines below the output row, and a step without one lies in
+                   the last two output lines of its frame
+f_window_columns   after the horizontal clamp, the five window columns of
+                   every output are the clamped columns of its own row
+f_out_order        outputs leave in raster order with their frame's context,
+                   start of frame, end of line and end of frame flags
+f_write_column     every taken pixel is written to the word and column of its
+                   position, and a word is written with its fourth column or
+                   the line's last pixel
+f_no_overtake      a pixel of lines 0 and 1 taken while the frame before is
+                   completed lies in an earlier line than the completion, or
+                   in the same line at or behind the column it steps in that
+                   cycle, which is the unit's assertion ``a_no_overtake``
+f_complete_bound   the last output of a frame is issued by the (2W + 2)-th
+                   cycle of advance after its last pixel is taken, whatever
+                   the next frame does, which is the unit's assertion
+                   ``a_complete_bound``
+f_credit_bound     the outputs issued and not yet taken at the port never
+                   exceed the credit limit, so the output queue never fills
+f_credit_stall     without advance no filtered pixel is taken
+================== ============================================================
+
+Together, ``f_column_rows``, ``f_write_column`` and ``f_window_columns`` show
+that every output is formed from the samples of its own clamped window, so no
+stored sample is overwritten before its last read. ``f_push_known``,
+``f_out_known``, ``f_push_advance``, ``f_out_advance``, ``f_real_push`` and
+``f_one_ending`` keep the models in step with the unit. Advance is the
+controller's own credit test, so the sequencing properties hold for every
+pattern of output TREADY.
+
+The proof is unbounded, by k-induction at k = 3. The helpers tie the unit's
+writer to the stream position, the frame count to the frames whose outputs
+are still to be issued, the consumer state and position to the consumer
+model (``CONS_INPUT`` on the frame being taken at its own column or waiting
+at column 0 of line 2, ``CONS_COMPLETE`` with the next frame's lines 0 and 1
+at or behind it, ``CONS_WAIT`` before the next frame's first word of line 1),
+the owed pixels to the output order, the window to the last five steps, every
+store word to the line last written to it, the word held at the store output
+to the rows of the consumer line, the completion count to the consumer's
+progress through the last two lines, the read address register to the
+consumer's column, and the credit count to the outputs not yet taken.
+
+The cover task shows that the assumptions leave the interesting states
+reachable. The steps at which it reaches them are listed below.
+
+================ ====== =========================================================
+Cover            Step   State
+================ ====== =========================================================
+c_ahead_tail     18     An owed pixel served from a window with two columns
+                        still to be pushed
+c_overlap        27     A pixel of the next frame's line 1 taken during the
+                        completion
+c_frame_end      33     The last output of a frame issued
+c_tail_on_next   33     That output served by a step of the next frame
+c_credit_stall   18     A pixel of a filtered frame held for want of a credit
+================ ====== =========================================================
+
 5 Input contracts
 =================
 
@@ -524,6 +619,9 @@ tile slots     a handle is taken only when the table has room, walked after
                most three strips, a refill beat names a pending slot, and a
                frame slot is rewritten only when none of its tiles is pinned
                or pending and no window on it is being walked
+spatial        pixels arrive in raster order with the size and ENABLE of
+control        their frame, a pixel not taken stays with its fields, and a
+               frame is reported sent only after its last output was issued
 ============== ================================================================
 
 The FIFOs, the arbiter and the median unit have no assumption besides reset.
@@ -557,6 +655,8 @@ sequencer      ``a_frame_end_open``, ``a_frame_end_own``, ``a_filtered_valid``,
 tile slots     ``a_take_room``, ``a_walk_live``, ``a_release_oldest``,
                ``a_walk_strips``, ``a_beat_pending``, ``a_done_beat``,
                ``a_alloc_idle``, ``a_alloc_no_walk``, ``a_alloc_no_walk_take``
+spatial        ``a_px_hold``, ``a_sof_between_frames``, ``a_pixel_in_frame``,
+control        ``a_eol_position``, ``a_eof_position``, ``a_sent_counted``
 ============== ================================================================
 
 The composer front proof assumes its contract in the form of these four
@@ -647,6 +747,17 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
   does not allocate a slot that a holding context references (section 4.12),
   which is taken to keep every walk off such a slot.
 
+* The spatial filter proof covers the control unit only. The line store
+  arrays, the word assembly and rotation of ``vtnr_spatial_store``, the window
+  register and the arithmetic are checked in simulation only. The proof is
+  made at widths 5 to 8 and heights 4 to 6, and it needs frames at least 5
+  pixels wide, because the first step of a frame waits for a word of its line
+  1 at column 4. The specification's least width is 64.
+* The spatial filter wrapper has no simulation form. The concurrent twins of
+  ``f_no_overtake`` and ``f_complete_bound`` are the unit's own assertions
+  ``a_no_overtake`` and ``a_complete_bound``, which run in every simulation
+  of the unit.
+
 8 Files
 =======
 
@@ -670,6 +781,7 @@ dv/formal/composer_front.sby   Composer front proof tasks
 dv/formal/composer_refine.sby  Composer refinement proof tasks
 dv/formal/seq.sby              Sequencer proof tasks
 dv/formal/cache_slots.sby      Tile slot proof tasks
+dv/formal/spatial.sby          Spatial filter sequencing tasks
 dv/formal/vtnr_*_props.sv      Property wrappers, proof and simulation forms
 dv/formal/tb_formal_props.sv   Random testbench of the simulation forms
 dv/formal/tb_formal_props.f    File list of that testbench

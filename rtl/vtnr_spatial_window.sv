@@ -9,9 +9,6 @@ module vtnr_spatial_window
     input logic i_clk,
     input logic i_rst_n,
 
-    // every stage moves when i_advance is high
-    input logic i_advance,
-
     // one column a push, the arriving pixel below the four stored lines
     input logic                         i_push,
     input sample_t [SP_STORE_LINES-1:0] i_column,
@@ -28,17 +25,20 @@ module vtnr_spatial_window
   // Signals
   // ===========================================================================
 
-  logic                      entry_valid_r;
-  taps_t                     entry_taps_r;
-  clamp_e                    entry_vclamp_r;
-  sp_out_t                   entry_out_r;
+  logic                                   entry_valid_r;
+  taps_t                                  entry_taps_r;
+  clamp_e                                 entry_vclamp_r;
+  sp_out_t                                entry_out_r;
 
-  taps_t                     column_taps;
-  logic    [SP_COLSUM_W-1:0] column_sum;
-  column_t                   entry_column;
+  taps_t                                  column_taps;
+  logic    [SP_COLSUM_W-1:0]              column_sum;
+  column_t                                entry_column;
 
-  window_t                   window_r;
-  sp_out_t                   window_out_r;
+  window_t                                window_r;
+  sp_out_t                                window_out_r;
+
+  // source columns of each window column, one-hot
+  logic    [    SP_TAPS-1:0][SP_TAPS-1:0] select_r;
 
   // ===========================================================================
   // Entry register
@@ -48,17 +48,15 @@ module vtnr_spatial_window
     if (!i_rst_n) begin
       entry_valid_r <= 1'b0;
       entry_out_r   <= '0;
-    end else if (i_advance) begin
+    end else begin
       entry_valid_r <= i_push;
       entry_out_r   <= i_out;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      entry_taps_r   <= {i_arrive, i_column};
-      entry_vclamp_r <= i_vclamp;
-    end
+    entry_taps_r   <= {i_arrive, i_column};
+    entry_vclamp_r <= i_vclamp;
   end
 
   // ===========================================================================
@@ -82,7 +80,7 @@ module vtnr_spatial_window
 
   // Only pushes enter the window, so a bubble never splits two columns.
   always_ff @(posedge i_clk) begin
-    if (i_advance && entry_valid_r) begin
+    if (entry_valid_r) begin
       for (int unsigned i = 0; i < SP_TAPS - 1; i++) begin
         window_r[i] <= window_r[i+1];
       end
@@ -93,19 +91,43 @@ module vtnr_spatial_window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_out_r <= '0;
-    end else if (i_advance) begin
+    end else begin
       window_out_r <= entry_out_r;
     end
   end
 
-  assign o_window = clamp_window(window_r, window_out_r.hclamp);
-  assign o_out    = window_out_r;
+  // The horizontal clamp is decoded as the output enters the window stage,
+  // so the window reaches the datapath through one AND-OR level instead of
+  // a decode that fans out to every column.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < SP_TAPS; i++) begin
+      for (int unsigned j = 0; j < SP_TAPS; j++) begin
+        select_r[i][j] <= (clamp_source(entry_out_r.hclamp, i) == j);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < SP_TAPS; i++) begin
+      o_window[i] = '0;
+      for (int unsigned j = 0; j < SP_TAPS; j++) begin
+        o_window[i] = o_window[i] | (window_r[j] & {$bits(column_t) {select_r[i][j]}});
+      end
+    end
+  end
+
+  assign o_out = window_out_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_select_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_out_r.valid |-> o_window == clamp_window(
+      window_r, window_out_r.hclamp
+  ));
   a_push_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_push && i_out.valid |-> i_out.hclamp inside {CLAMP_NONE, CLAMP_LOW0, CLAMP_LOW1, CLAMP_HIGH1,
