@@ -341,6 +341,7 @@ module tb_spatial;
     int unsigned          idle_left;
     bit                   presenting;
     bit                   ctx_busy     [NUM_CTX];
+    int unsigned          release_ctx  [$];
 
     // resets
     int unsigned          reset_left;
@@ -493,6 +494,14 @@ module tb_spatial;
       int kind;
 
       edge_outputs = {vif.m_tvalid, vif.m_tdata, vif.m_tuser, vif.m_tlast};
+
+      // A context is released half a cycle after o_frame_sent, so that the
+      // design still reads its settings at the edge that samples it.
+      while (release_ctx.size() > 0) begin
+        ctx_busy[release_ctx[0]] = 1'b0;
+        scramble(release_ctx.pop_front());
+      end
+
       // reset, garbage on the inputs
       if (reset_left > 0) begin
         reset_left--;
@@ -589,6 +598,7 @@ module tb_spatial;
       $display("reset %0d (kind %0d) at cycle %0d, %0d frames dropped", resets_done, kind, cycle,
                live.size());
       live.delete();
+      release_ctx.delete();
       front      = null;
       presenting = 1'b0;
       hold_left  = 0;
@@ -633,10 +643,7 @@ module tb_spatial;
         else if (prev_sent_last && vif.frame_sent_ctx !== CTX_W'(prev_sent_ctx))
           error($sformatf("o_frame_sent_ctx %0d, expected %0d", vif.frame_sent_ctx, prev_sent_ctx));
       end
-      if (vif.frame_sent && !in_reset) begin
-        ctx_busy[vif.frame_sent_ctx] = 1'b0;
-        scramble(vif.frame_sent_ctx);
-      end
+      if (vif.frame_sent && !in_reset) release_ctx.push_back(vif.frame_sent_ctx);
 
       if (in_reset) begin
         if (vif.m_tvalid !== 1'b0) error("o_m_tvalid high in reset");
