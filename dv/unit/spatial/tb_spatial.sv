@@ -865,13 +865,16 @@ module tb_spatial;
       if (compact) begin
         cfg.width  = 64 + cfg.width % 97;
         cfg.height = 64 + cfg.height % 33;
-        cfg.enable = n % 3 != 2;
       end
+
       // half the frames keep the width and enable of the one before
       if (last != null && $urandom_range(0, 1) == 0) begin
         cfg.width  = last.width;
         cfg.enable = last.enable;
       end
+
+      // every third frame of the reset test is disabled
+      if (compact) cfg.enable = n % 3 != 2;
       void'(env.add(cfg));
       if ($test$plusargs("show")) $display("frame %0d: %s", n, cfg.image());
       last = cfg;
