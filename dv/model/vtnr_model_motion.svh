@@ -25,6 +25,28 @@
   endfunction
 
   // ===========================================================================
+  // Sub-sample offset
+  // ===========================================================================
+
+  // Offset in full pixels from the plain SADs of the winner and its two
+  // neighbours on one axis, rounded to nearest with ties toward zero.
+  static function int sub_offset(longint unsigned minus, longint unsigned winner,
+                                 longint unsigned plus);
+    longint den;
+    longint n;
+    int     sign;
+
+    if (winner > minus || winner > plus) return 0;
+    den = longint'(minus) + longint'(plus) - 2 * longint'(winner);
+    if (den <= 0) return 0;
+    n    = minus > plus ? longint'(minus - plus) : longint'(plus - minus);
+    sign = minus > plus ? 1 : -1;
+    if (4 * n <= den) return 0;
+    if (4 * n <= 3 * den) return sign;
+    return 2 * sign;
+  endfunction
+
+  // ===========================================================================
   // Block SAD against a clamped, interpolated reference
   // ===========================================================================
 
@@ -163,6 +185,37 @@
   // Block estimate
   // ===========================================================================
 
+  // final v1 of each block of the previous block row, for a study variant
+  protected int above_v1_x[int];
+  protected int above_v1_y[int];
+
+  protected function void second_centre(vtnr_model_frame f, geom_t g, int bx, int by, int round_x,
+                                        int round_y, int centre_x, int centre_y,
+                                        ref longint unsigned best_cost, ref int best_x,
+                                        ref int best_y);
+    int              range = int'(f.cfg.search_range);
+    int              vx;
+    int              vy;
+    longint unsigned cost;
+
+    round_x = clamp(round_x, -range, range);
+    round_y = clamp(round_y, -range, range);
+    for (int dy = -1; dy <= 1; dy++) begin
+      for (int dx = -1; dx <= 1; dx++) begin
+        if (abs_of(round_x + dx) > range || abs_of(round_y + dy) > range) continue;
+        if (abs_of(round_x + dx - centre_x) <= 2 && abs_of(round_y + dy - centre_y) <= 2) continue;
+        vx   = 4 * (round_x + dx);
+        vy   = 4 * (round_y + dy);
+        cost = match(0, f, g, bx, by, vx, vy);
+        if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
+          best_cost = cost;
+          best_x    = vx;
+          best_y    = vy;
+        end
+      end
+    end
+  endfunction
+
   protected function void estimate_block(vtnr_model_frame f, geom_t g, int bx, int by, int left_x,
                                          int left_y, ref int vec_x[NUM_REFS],
                                          ref int vec_y[NUM_REFS], ref int unsigned sad[NUM_REFS],
@@ -182,8 +235,16 @@
     int unsigned     dr;
     longint unsigned cost;
     longint unsigned best_cost;
+    longint unsigned plain                            [9][9];
+    longint unsigned second_cost;
+    int              second_x;
+    int              second_y;
     int              best_x;
     int              best_y;
+    int              offset_x;
+    int              offset_y;
+    int              fine_x;
+    int              fine_y;
     int              centre_x;
     int              centre_y;
     int              round_x;
@@ -219,9 +280,12 @@
       end
     end
 
-    best_cost = '1;
-    best_x    = 0;
-    best_y    = 0;
+    best_cost   = '1;
+    best_x      = 0;
+    best_y      = 0;
+    second_cost = '1;
+    second_x    = 0;
+    second_y    = 0;
     for (int cy = -span; cy <= span; cy++) begin
       for (int cx = -span; cx <= span; cx++) begin
         cost = 0;
@@ -232,16 +296,34 @@
             cost += dc > dr ? dc - dr : dr - dc;
           end
         end
+        plain[cy+span][cx+span] = cost;
         cost += longint'(f.cfg.penalty) * (abs_of(cx - left_x) + abs_of(cy - left_y));
         if (better(cost, cx, cy, best_cost, best_x, best_y)) begin
-          best_cost = cost;
-          best_x    = cx;
-          best_y    = cy;
+          second_cost = best_cost;
+          second_x    = best_x;
+          second_y    = best_y;
+          best_cost   = cost;
+          best_x      = cx;
+          best_y      = cy;
+        end else if (better(cost, cx, cy, second_cost, second_x, second_y)) begin
+          second_cost = cost;
+          second_x    = cx;
+          second_y    = cy;
         end
       end
     end
     coarse_x = best_x;
     coarse_y = best_y;
+
+    // sub-sample offset per axis, both neighbours inside the search
+    offset_x = 0;
+    offset_y = 0;
+    if (abs_of(best_x) < span)
+      offset_x = sub_offset(plain[best_y+span][best_x+span-1], plain[best_y+span][best_x+span],
+                            plain[best_y+span][best_x+span+1]);
+    if (abs_of(best_y) < span)
+      offset_y = sub_offset(plain[best_y+span-1][best_x+span], plain[best_y+span][best_x+span],
+                            plain[best_y+span+1][best_x+span]);
 
     // decimated band, whole lines
     band_first = clamp(sy[0] - span, 0, dec_h - 1);
@@ -253,9 +335,11 @@
       charge(f, 0, cause, b);
     end
 
-    // fine round 1, full pixels around the coarse centre
-    centre_x = clamp(4 * coarse_x, -range, range);
-    centre_y = clamp(4 * coarse_y, -range, range);
+    // fine round 1, full pixels around the clamped centre
+    centre_x = clamp(4 * coarse_x + offset_x, -range, range);
+    centre_y = clamp(4 * coarse_y + offset_y, -range, range);
+    fine_x   = centre_x;
+    fine_y   = centre_y;
     area = clamped_rect(bx * block + centre_x - 3, bx * block + centre_x + block + 2,
                         by * block + centre_y - 3, by * block + centre_y + block + 2, g);
     cause = rect_failure(0, area, g);
@@ -278,28 +362,20 @@
       end
     end
 
-    // Study only: the 3 x 3 full pixels around the left block's final v1,
-    // rounded to full pixels, as a second centre of round 1. Its reads are
-    // not charged, so it is measured without read errors.
-    if (search_variant[1] && bx > 0) begin
-      round_x = clamp((left_vec_x[0] + 2) >>> 2, -range, range);
-      round_y = clamp((left_vec_y[0] + 2) >>> 2, -range, range);
-      for (int dy = -1; dy <= 1; dy++) begin
-        for (int dx = -1; dx <= 1; dx++) begin
-          if (abs_of(round_x + dx) > range || abs_of(round_y + dy) > range) continue;
-          if (abs_of(round_x + dx - centre_x) <= 2 && abs_of(round_y + dy - centre_y) <= 2)
-            continue;
-          vx   = 4 * (round_x + dx);
-          vy   = 4 * (round_y + dy);
-          cost = match(0, f, g, bx, by, vx, vy);
-          if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
-            best_cost = cost;
-            best_x    = vx;
-            best_y    = vy;
-          end
-        end
-      end
-    end
+    // Study only: a second round-1 centre, its 3 x 3 full pixels outside
+    // the first 5 x 5. Bit 1 takes the left block's final v1, bit 3 the
+    // coarse runner-up and bit 4 the final v1 of the block above, the vectors
+    // rounded to full pixels. Their reads are not charged, so they are
+    // measured without read errors.
+    if (search_variant[1] && bx > 0)
+      second_centre(f, g, bx, by, (left_vec_x[0] + 2) >>> 2, (left_vec_y[0] + 2) >>> 2, centre_x,
+                    centre_y, best_cost, best_x, best_y);
+    if (search_variant[3])
+      second_centre(f, g, bx, by, 4 * second_x, 4 * second_y, centre_x, centre_y, best_cost,
+                    best_x, best_y);
+    if (search_variant[4] && by > 0)
+      second_centre(f, g, bx, by, (above_v1_x[bx] + 2) >>> 2, (above_v1_y[bx] + 2) >>> 2,
+                    centre_x, centre_y, best_cost, best_x, best_y);
 
     // fine rounds 2 and 3, half then quarter pixels
     for (int step = 2; step >= 1; step--) begin
@@ -343,6 +419,8 @@
     vec_x[0] = best_x;
     vec_y[0] = best_y;
     sad[0]   = int'(best_cost);
+    above_v1_x[bx] = best_x;
+    above_v1_y[bx] = best_y;
 
     // the warp source of reference 1, charged before the composer's windows
     area.x0 = bx * block;
@@ -358,7 +436,7 @@
     if (f.num_refs < 2) return;
 
     // A lost v1 is replaced by the last good v1 of the row, else by the
-    // coarse vector when its band lines were good, else by zero.
+    // fine-search centre when its band lines were good, else by zero.
     if (!v1_lost) begin
       base_x = vec_x[0];
       base_y = vec_y[0];
@@ -366,8 +444,8 @@
       base_x = row_v1_x;
       base_y = row_v1_y;
     end else if (!coarse_lost) begin
-      base_x = 16 * coarse_x;
-      base_y = 16 * coarse_y;
+      base_x = 4 * fine_x;
+      base_y = 4 * fine_y;
     end else begin
       base_x = 0;
       base_y = 0;

@@ -190,6 +190,13 @@ def check_median(name, rows):
 # Motion chain
 # =============================================================================
 
+def parabola(minus, winner, plus):
+    """Four times the vertex offset, rounded to nearest with ties toward zero."""
+    den, n = minus + plus - 2 * winner, abs(minus - plus)
+    if winner > min(minus, plus) or den <= 0:
+        return 0
+    return int(np.sign(minus - plus)) * (int(4 * n > den) + int(4 * n > 3 * den))
+
 def expected_motion_run(header, phantom):
     """Every frame of a sequence with the estimators present, read errors included."""
     count, height, width = phantom.shape
@@ -275,12 +282,17 @@ def expected_motion_run(header, phantom):
                     moved = dec_ref[np.clip(yd[:, None] + offset_y[:, None, None], 0, dec_h - 1),
                                     np.clip(xd + offset_x[:, None, None], 0, dec_w - 1)]
                     distance = np.abs(offset_x - left[0]) + np.abs(offset_y - left[1])
-                    costs = np.abs(dec_cur[np.ix_(yd, xd)] - moved).sum(axis=(1, 2)) \
-                        + header["penalty"] * distance
-                    cx, cy = left = best(costs, offset_x, offset_y)[0]
+                    plain = np.abs(dec_cur[np.ix_(yd, xd)] - moved).sum(axis=(1, 2))
+                    cx, cy = left = best(plain + header["penalty"] * distance, offset_x,
+                                         offset_y)[0]
+
+                    # sub-sample offset per axis from the plain SADs, then the clamped centre
+                    surface, i, j = plain.reshape(2 * span + 1, -1), cy + span, cx + span
+                    ox = parabola(*surface[i, j - 1:j + 2]) if abs(cx) < span else 0
+                    oy = parabola(*surface[i - 1:i + 2, j]) if abs(cy) < span else 0
 
                     # fine search and its window, c - 3 to c + B + 2 around the block origin
-                    fx, fy = clip((4 * cx, 4 * cy), reach)
+                    fx, fy = clip((4 * cx + ox, 4 * cy + oy), reach)
                     window_lost = tiles_lost(ref_ids[0], x0 + fx - 3, x0 + fx + block + 2,
                                              y0 + fy - 3, y0 + fy + block + 2)
                     charge(0, window_lost)
@@ -290,10 +302,10 @@ def expected_motion_run(header, phantom):
                     for step in (2, 1):
                         vec[0], sad[0] = search(refs[0], around(*vec[0], step))
 
-                    # a lost v1 is replaced by the row's last good v1, the coarse vector or zero
+                    # a lost v1 is replaced by the row's last good v1, the centre or zero
                     if not (band_lost or window_lost):
                         good_v1 = vec[0]
-                    ux, uy = clip(good_v1 or ((0, 0) if band_lost else (16 * cx, 16 * cy)), limit)
+                    ux, uy = clip(good_v1 or ((0, 0) if band_lost else (4 * fx, 4 * fy)), limit)
 
                     # field row of the entry under the moved centre
                     row_failed = False
