@@ -52,9 +52,12 @@ module vtnr_coarse
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned FINE_MARGIN = 3;
+  localparam int unsigned PLAIN_W = PIXEL_W + 4;
+  localparam int unsigned SUBSAMPLE_W = 3;
 
   typedef logic signed [DEC_POS_W-1:0] dec_pos_t;
   typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [SUBSAMPLE_W-1:0] offset_t;
   typedef logic [2*STRIP_PIXELS-1:0][PIXEL_W-1:0] pair_t;
 
   // Slot numbers past NUM_SLOTS select nothing, so no read passes the end.
@@ -572,23 +575,29 @@ module vtnr_coarse
   // Search stage
   // ===========================================================================
 
-  desc_t       search_desc_r;
-  logic        search_valid_r;
-  logic        search_ref_r;
-  logic        search_lost_r;
-  logic        search_done_r;
-  logic        search_start;
-  logic        search_busy;
-  logic        search_done;
-  step_t       best_x;
-  step_t       best_y;
-  step_t       left_x_r;
-  step_t       left_y_r;
-  pos_t        search_range_r;
-  logic  [5:0] search_size_r;
-  pos_t        search_block_x_r;
-  pos_t        search_block_y_r;
-  logic        result_move;
+  desc_t                    search_desc_r;
+  logic                     search_valid_r;
+  logic                     search_ref_r;
+  logic                     search_lost_r;
+  logic                     search_done_r;
+  logic                     search_start;
+  logic                     search_busy;
+  logic                     search_done;
+  step_t                    best_x;
+  step_t                    best_y;
+  step_t                    left_x_r;
+  step_t                    left_y_r;
+  pos_t                     search_range_r;
+  logic  [5:0]              search_size_r;
+  logic  [2:0]              search_steps_r;
+  pos_t                     search_block_x_r;
+  pos_t                     search_block_y_r;
+  logic                     result_move;
+
+  logic  [1:0]              sad_valid;
+  step_t [1:0]              sad_x;
+  step_t [1:0]              sad_y;
+  logic  [1:0][PLAIN_W-1:0] sad;
 
   assign transfer     = buffer_full_r && !search_valid_r;
   assign search_start = transfer && has_ref_r;
@@ -608,7 +617,11 @@ module vtnr_coarse
       .o_busy         (search_busy),
       .o_done         (search_done),
       .o_best_x       (best_x),
-      .o_best_y       (best_y)
+      .o_best_y       (best_y),
+      .o_sad_valid    (sad_valid),
+      .o_sad_x        (sad_x),
+      .o_sad_y        (sad_y),
+      .o_sad          (sad)
   );
 
   always_ff @(posedge i_clk) begin
@@ -644,6 +657,7 @@ module vtnr_coarse
     if (transfer) begin
       search_desc_r <= load_desc_r;
       search_range_r <= pos_t'(range_r);
+      search_steps_r <= steps_r;
       search_size_r <= 6'(block_pixels(block16_r) + DIM_W'(2 * FINE_MARGIN));
       search_block_x_r <= block16_r ? pos_t'({load_desc_r.bx, 4'b0000}) :
                                       pos_t'({load_desc_r.bx, 3'b000});
@@ -651,6 +665,32 @@ module vtnr_coarse
                                       pos_t'({load_desc_r.by, 3'b000});
     end
   end
+
+  // ===========================================================================
+  // Sub-sample offset
+  // ===========================================================================
+
+  logic    offset_start;
+  logic    offset_valid;
+  offset_t offset_x;
+  offset_t offset_y;
+
+  vtnr_coarse_surface u_surface (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_search_start(search_start),
+      .i_sad_valid   (sad_valid),
+      .i_sad_x       (sad_x),
+      .i_sad_y       (sad_y),
+      .i_sad         (sad),
+      .i_start       (offset_start),
+      .i_best_x      (best_x),
+      .i_best_y      (best_y),
+      .i_steps       (search_steps_r),
+      .o_valid       (offset_valid),
+      .o_offset_x    (offset_x),
+      .o_offset_y    (offset_y)
+  );
 
   // ===========================================================================
   // Result
@@ -674,6 +714,10 @@ module vtnr_coarse
       .i_best_x        (best_x),
       .i_best_y        (best_y),
       .o_move          (result_move),
+      .o_offset_start  (offset_start),
+      .i_offset_valid  (offset_valid),
+      .i_offset_x      (offset_x),
+      .i_offset_y      (offset_y),
       .o_desc_valid    (o_desc_valid),
       .i_desc_ready    (i_desc_ready),
       .o_desc          (o_desc),
@@ -700,15 +744,6 @@ module vtnr_coarse
 
 `ifndef SYNTHESIS
   localparam int unsigned TRACK = 16;
-
-  // search span of the block in the search, for the range check
-  logic [2:0] search_steps_r;
-
-  always_ff @(posedge i_clk) begin
-    if (transfer) begin
-      search_steps_r <= steps_r;
-    end
-  end
 
   typedef struct packed {
     logic [CTX_W-1:0]    ctx;

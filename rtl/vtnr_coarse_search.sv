@@ -6,7 +6,8 @@ module vtnr_coarse_search
   import vtnr_pkg::*;
 #(
     localparam int unsigned WINDOW = 4 + 2 * MAX_COARSE,  // 12
-    localparam int unsigned STEP_W = 4  // signed, -4 to 4
+    localparam int unsigned STEP_W = 4,  // signed, -4 to 4
+    localparam int unsigned PLAIN_W = PIXEL_W + 4  // SAD of 16 decimated samples
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,7 +26,13 @@ module vtnr_coarse_search
     output logic                     o_busy,
     output logic                     o_done,
     output logic signed [STEP_W-1:0] o_best_x,
-    output logic signed [STEP_W-1:0] o_best_y
+    output logic signed [STEP_W-1:0] o_best_y,
+
+    // plain SAD of every candidate, two a cycle
+    output logic        [1:0]              o_sad_valid,
+    output logic signed [1:0][ STEP_W-1:0] o_sad_x,
+    output logic signed [1:0][ STEP_W-1:0] o_sad_y,
+    output logic        [1:0][PLAIN_W-1:0] o_sad
 );
 
   localparam int unsigned COL_W = $clog2(WINDOW);
@@ -252,11 +259,12 @@ module vtnr_coarse_search
   // Stages 3 and 4: sums and penalty
   // ===========================================================================
 
-  cand_t [1:0]                         cand_s3_r;
-  logic  [1:0][       3:0][QUAD_W-1:0] quad_s3_r;
-  logic  [1:0][ PEN_W-1:0]             pen_s3_r;
-  cand_t [1:0]                         cand_s4_r;
-  logic  [1:0][COST_W-1:0]             cost_s4_r;
+  cand_t [1:0]                          cand_s3_r;
+  logic  [1:0][        3:0][QUAD_W-1:0] quad_s3_r;
+  logic  [1:0][  PEN_W-1:0]             pen_s3_r;
+  cand_t [1:0]                          cand_s4_r;
+  logic  [1:0][ COST_W-1:0]             cost_s4_r;
+  logic  [1:0][PLAIN_W-1:0]             plain_s4_r;
 
   always_ff @(posedge i_clk) begin
     cand_s3_r <= cand_s2_r;
@@ -278,6 +286,8 @@ module vtnr_coarse_search
       cost_s4_r[c] <= COST_W'(quad_s3_r[c][0]) + COST_W'(quad_s3_r[c][1]) +
                       COST_W'(quad_s3_r[c][2]) + COST_W'(quad_s3_r[c][3]) +
                       COST_W'(pen_s3_r[c]);
+      plain_s4_r[c] <= PLAIN_W'(quad_s3_r[c][0]) + PLAIN_W'(quad_s3_r[c][1]) +
+                       PLAIN_W'(quad_s3_r[c][2]) + PLAIN_W'(quad_s3_r[c][3]);
     end
   end
 
@@ -315,6 +325,15 @@ module vtnr_coarse_search
   assign o_done   = drain_r[DEPTH-1];
   assign o_best_x = best_r.x;
   assign o_best_y = best_r.y;
+
+  always_comb begin
+    o_sad_valid = valid_s4_r;
+    for (int c = 0; c < 2; c++) begin
+      o_sad_x[c] = cand_s4_r[c].x;
+      o_sad_y[c] = cand_s4_r[c].y;
+      o_sad[c]   = plain_s4_r[c];
+    end
+  end
 
   // ===========================================================================
   // Assertions

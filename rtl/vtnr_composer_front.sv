@@ -51,7 +51,7 @@ module vtnr_composer_front
 
   localparam int unsigned REFINED = NUM_REFS - 1;
   localparam int unsigned WIDE_W = VEC_W + 3;  // four times a vector component
-  localparam int unsigned SUBST_W = VEC_W + 4;  // a coarse component in quarter pixels
+  localparam int unsigned SUBST_W = VEC_W + 3;  // a centre component in quarter pixels
 
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [SUBST_W-1:0] subst_t;
@@ -151,8 +151,8 @@ module vtnr_composer_front
     end
   endfunction
 
-  // A lost v1 takes the last good v1 of its row, then the coarse vector in
-  // quarter pixels, then zero. Every v1 is clamped, which leaves a fine
+  // A lost v1 takes the last good v1 of its row, then the fine-search centre
+  // in quarter pixels, then zero. Every v1 is clamped, which leaves a fine
   // result unchanged.
   always_comb begin
     subst_t bound;
@@ -166,8 +166,8 @@ module vtnr_composer_front
       vx = subst_t'(row_v1_r[i_desc.ctx].x);
       vy = subst_t'(row_v1_r[i_desc.ctx].y);
     end else if (!i_desc.coarse_lost) begin
-      vx = subst_t'(i_desc.coarse.x) <<< 4;
-      vy = subst_t'(i_desc.coarse.y) <<< 4;
+      vx = subst_t'(i_desc.centre.x) <<< 2;
+      vy = subst_t'(i_desc.centre.y) <<< 2;
     end else begin
       vx = '0;
       vy = '0;
@@ -442,6 +442,24 @@ module vtnr_composer_front
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  function automatic pos_t block_origin(input pos_t index, input logic block16);
+    return block16 ? index <<< 4 : index <<< 3;
+  endfunction
+
+  // The warp reads a final vector's source, floor(v / 4) to ceil(v / 4) + B - 1
+  // from the block, through this window, and the refinement moves the
+  // predictor by at most one quarter pixel.
+  function automatic logic covers_source(input pos_t first, input logic [5:0] size,
+                                         input vec_comp_t predictor, input logic block16);
+    pos_t low;
+    pos_t high;
+    low  = (pos_t'(predictor) - pos_t'(1)) >>> 2;
+    high = (pos_t'(predictor) + pos_t'(1) + pos_t'(3)) >>> 2;
+    return (first <= low) && (first + pos_t'(size) - pos_t'(1) >= high + pos_t'(block_pixels(
+        block16
+    )) - pos_t'(1));
+  endfunction
+
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_desc_valid && !o_desc_ready |=> i_desc_valid && $stable(
@@ -486,6 +504,22 @@ module vtnr_composer_front
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_post_valid[index] && i_post_ready[index] |=> handle_r[index] == $past(
         i_post_handle[index]
+    ));
+    a_post_covers_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_post_valid[index] |-> covers_source(
+        o_post[index].x0 - block_origin(
+            pos_t'(desc_r.bx), ctx.cfg.block16
+        ),
+        o_post[index].width,
+        pred_r[index].x,
+        ctx.cfg.block16
+    ) && covers_source(
+        o_post[index].y0 - block_origin(
+            pos_t'(desc_r.by), ctx.cfg.block16
+        ),
+        o_post[index].height,
+        pred_r[index].y,
+        ctx.cfg.block16
     ));
     a_pred_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

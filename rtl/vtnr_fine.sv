@@ -261,6 +261,28 @@ module vtnr_fine
       o_desc
   ));
 
+  // The warp reads v1's source, floor(v1 / 4) to ceil(v1 / 4) + B - 1 from
+  // the block, through the same handle, so it must lie inside the window
+  // posted around the centre, from centre - 3 to centre + B + 2.
+  typedef logic signed [VEC_W:0] reach_t;
+
+  function automatic logic source_in_window(input vec_comp_t vector, input vec_comp_t centre);
+    reach_t first;
+    reach_t last;
+    first = reach_t'(vector) >>> 2;
+    last  = (reach_t'(vector) + reach_t'(3)) >>> 2;
+    return (first >= reach_t'(centre) - reach_t'(FINE_MARGIN_LO)) &&
+           (last <= reach_t'(centre) + reach_t'(FINE_MARGIN_HI + 1));
+  endfunction
+
+  a_source_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_leave && drain_ref_r |-> source_in_window(
+      winner_vec_r.x, drain_desc_r.centre.x
+  ) && source_in_window(
+      winner_vec_r.y, drain_desc_r.centre.y
+  ));
+
   // descriptors leave in the order they came, none lost and none added
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);

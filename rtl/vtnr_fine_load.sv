@@ -64,9 +64,6 @@ module vtnr_fine_load
   logic        [    DIM_W-1:0] height_r;
   search_cfg_t                 search_r;
 
-  logic signed [          9:0] scaled_x;
-  logic signed [          9:0] scaled_y;
-  logic signed [          9:0] range_signed;
   centre_t                     centre_x;
   centre_t                     centre_y;
   logic        [    DIM_W-1:0] block_x;
@@ -109,27 +106,10 @@ module vtnr_fine_load
     end
   end
 
-  // centre of the fine search, full pixels
-  assign scaled_x     = 10'(desc_r.coarse.x) <<< 2;
-  assign scaled_y     = 10'(desc_r.coarse.y) <<< 2;
-  assign range_signed = 10'(search_r.range);
-
-  always_comb begin
-    if (scaled_x > range_signed) begin
-      centre_x = CENTRE_W'(range_signed);
-    end else if (scaled_x < -range_signed) begin
-      centre_x = CENTRE_W'(-range_signed);
-    end else begin
-      centre_x = CENTRE_W'(scaled_x);
-    end
-    if (scaled_y > range_signed) begin
-      centre_y = CENTRE_W'(range_signed);
-    end else if (scaled_y < -range_signed) begin
-      centre_y = CENTRE_W'(-range_signed);
-    end else begin
-      centre_y = CENTRE_W'(scaled_y);
-    end
-  end
+  // The coarse estimator has clamped the centre and posted the window around
+  // it, so the centre is taken as it is.
+  assign centre_x = centre_t'(desc_r.centre.x);
+  assign centre_y = centre_t'(desc_r.centre.y);
 
   // window origin, and the block's last line inside the frame
   always_comb begin
@@ -465,6 +445,10 @@ module vtnr_fine_load
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  function automatic logic in_range(input vec_comp_t value, input logic [RANGE_W-1:0] range);
+    return (value <= $signed({3'b000, range})) && (value >= -$signed({3'b000, range}));
+  endfunction
+
   a_take_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_done);
   a_desc_stable :
@@ -483,9 +467,37 @@ module vtnr_fine_load
       o_cache_req
   ));
   a_centre_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> in_range(
+      desc_r.centre.x, search_r.range
+  ) && in_range(
+      desc_r.centre.y, search_r.range
+  ));
+  a_centre_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r && !setup_r |-> (10'(centre_x) <= range_signed) && (10'(centre_x) >= -range_signed) &&
-                           (10'(centre_y) <= range_signed) && (10'(centre_y) >= -range_signed));
+    setup_r |-> (search_r.cx == centre_t'(desc_r.centre.x)) &&
+                (search_r.cy == centre_t'(desc_r.centre.y)));
+
+  // Every window read lies inside the window that the coarse estimator posted
+  // around the centre, (B + 6) pixels square from the centre less three. At
+  // 8x8 only the first 14 pixels of a read are used.
+  pos_t posted_x0;
+  pos_t posted_y0;
+  pos_t posted_side;
+  pos_t read_first;
+  pos_t read_last;
+
+  assign posted_x0 = pos_t'(block_x) + pos_t'(desc_r.centre.x) - pos_t'(FINE_MARGIN_LO);
+  assign posted_y0 = pos_t'(block_y) + pos_t'(desc_r.centre.y) - pos_t'(FINE_MARGIN_LO);
+  assign posted_side = search_r.block16 ? pos_t'(WIN_SIDE) : pos_t'(SUB_SIDE);
+  assign read_first = o_cache_req.x - posted_x0;
+  assign read_last   = read_first + (search_r.block16 ? pos_t'(SEG_PIXELS) : pos_t'(SUB_SIDE)) -
+                       pos_t'(1);
+
+  a_read_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cache_req_valid |-> (read_first >= 0) && (read_last < posted_side) &&
+                          (o_cache_req.y >= posted_y0) &&
+                          (o_cache_req.y < posted_y0 + posted_side));
 
   // every response belongs to the block being loaded, counted past the
   // 4-bit row so that a seventeenth response of a 16x16 block is caught

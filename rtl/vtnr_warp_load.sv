@@ -294,6 +294,11 @@ module vtnr_warp_load
     a_rsp_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cache_rsp_valid[k] |-> busy_r && load_r[k] && (rsp_count_r[k] < req_count_r[k]));
+    a_read_in_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cache_req_valid[k] |-> (o_cache_req[k].x == x0_r[k]) &&
+                               (o_cache_req[k].y - y0_r[k] <= pos_t'(size_r)) &&
+                               (col_max_r[k] <= size_r));
     a_window_bounds :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_r |-> (req_count_r[k] <= size_r + 1'b1) && (col_max_r[k] < COUNT_W'(SEG_PIXELS)) &&

@@ -1,5 +1,5 @@
 # =============================================================================
-# fine_load.sby : centre, first mask and hand-over of the fine loader
+# fine_load.sby : centre, window reads and hand-over of the fine loader
 # =============================================================================
 
 [tasks]

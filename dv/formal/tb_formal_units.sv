@@ -506,6 +506,7 @@ module tb_formal_units;
     desc.bx     = BX_W'($urandom_range(0, 15));
     desc.by     = BY_W'($urandom_range(0, 15));
     desc.coarse = '{x: VEC_W'($urandom_range(0, 8) - 4), y: VEC_W'($urandom_range(0, 8) - 4)};
+    desc.centre = centre_pick(front_ctx_table[desc.ctx].cfg.search_range);
     for (int k = 0; k < NUM_REFS; k++) begin
       desc.vec[k] = '{x: VEC_W'($urandom), y: VEC_W'($urandom)};
     end
@@ -513,6 +514,18 @@ module tb_formal_units;
     desc.v1_lost     = desc.coarse_lost || chance(10);
     desc.failed[0]   = desc.v1_lost || chance(5);
     return desc;
+  endfunction
+
+  // a fine-search centre within the range, often on its edge
+  function automatic vec_t centre_pick(logic [RANGE_W-1:0] range);
+    vec_t centre;
+    int   limit;
+    limit    = int'(range);
+    centre.x = VEC_W'($urandom_range(0, 2 * limit) - limit);
+    centre.y = VEC_W'($urandom_range(0, 2 * limit) - limit);
+    if (chance(20)) centre.x = VEC_W'(limit);
+    if (chance(20)) centre.y = VEC_W'(-limit);
+    return centre;
   endfunction
 
   // a descriptor stays put until the front takes it
@@ -538,6 +551,7 @@ module tb_formal_units;
       load_desc_valid = chance(busy_pct);
       load_desc       = front_block();
       load_desc.coarse = '{x: VEC_W'($urandom_range(0, 16) - 8), y: VEC_W'($urandom_range(0, 16) - 8)};
+      load_desc.centre = centre_pick(load_ctx_table[load_desc.ctx].cfg.search_range);
       load_desc.posted[0] = 1'b1;
     end
     load_take            = u_load.o_done && chance(ready_pct);

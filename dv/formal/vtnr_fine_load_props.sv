@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_fine_load_props.sv : centre, first mask and hand-over of the fine loader
+// vtnr_fine_load_props.sv : centre, window reads and hand-over of the fine loader
 // =============================================================================
 
 module vtnr_fine_load_props
@@ -19,10 +19,6 @@ module vtnr_fine_load_props
     input logic                    i_cache_rsp_valid,
     input cache_rsp_t              i_cache_rsp
 );
-
-  localparam int unsigned LIMIT_W = 10;
-
-  typedef logic signed [LIMIT_W-1:0] limit_t;
 
   logic                     o_desc_ready;
   logic                     o_done;
@@ -77,15 +73,11 @@ module vtnr_fine_load_props
   logic               mask_match;
   logic               settled_r;
 
-  function automatic centre_t clamp(input vec_comp_t coarse, input logic [RANGE_W-1:0] range);
-    limit_t scaled;
-    scaled = limit_t'(coarse) <<< 2;
-    if (scaled > limit_t'(range)) begin
-      return CENTRE_W'(range);
-    end else if (scaled < -limit_t'(range)) begin
-      return -CENTRE_W'(range);
-    end
-    return CENTRE_W'(scaled);
+  logic               centre_legal;
+  logic               read_in_window;
+
+  function automatic logic in_range(input vec_comp_t value, input logic [RANGE_W-1:0] range);
+    return (value <= $signed({3'b000, range})) && (value >= -$signed({3'b000, range}));
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -94,10 +86,19 @@ module vtnr_fine_load_props
     end
   end
 
-  // the context of an accepted block has a range of 4 to 16
+  // the centre of an accepted block lies within its range, as the coarse
+  // estimator clamps it
+  assign centre_legal = !(i_desc_valid && o_desc_ready) || (
+      in_range(i_desc.centre.x, i_ctx_table[i_desc.ctx].cfg.search_range) &&
+      in_range(i_desc.centre.y, i_ctx_table[i_desc.ctx].cfg.search_range));
+
+  // the context of an accepted block has a range of 4 to 16, and the block
+  // starts inside the largest frame
   assign accept_legal = !(i_desc_valid && o_desc_ready) || (
       i_ctx_table[i_desc.ctx].cfg.search_range >= RANGE_W'(MIN_RANGE) &&
-      i_ctx_table[i_desc.ctx].cfg.search_range <= RANGE_W'(MAX_RANGE));
+      i_ctx_table[i_desc.ctx].cfg.search_range <= RANGE_W'(MAX_RANGE) &&
+      32'(i_desc.bx) * 32'(block_pixels(i_ctx_table[i_desc.ctx].cfg.block16)) < MAX_WIDTH &&
+      32'(i_desc.by) * 32'(block_pixels(i_ctx_table[i_desc.ctx].cfg.block16)) < MAX_HEIGHT);
 
   assign take_legal = !i_take || o_done;
 
@@ -118,14 +119,15 @@ module vtnr_fine_load_props
   end
 
   assign lb_rsp_legal = !i_lb_rsp_valid || (u_load.busy_r && lb_rsp_count_r < u_load.lb_sent_r);
-  assign cache_rsp_legal = !i_cache_rsp_valid ||
-      (u_load.busy_r && u_load.has_ref_r && u_load.rcv_count_r < u_load.cache_sent_r);
+  // a read held on the port has not been taken, so it is not answered yet
+  assign cache_rsp_legal = !i_cache_rsp_valid || (u_load.busy_r && u_load.has_ref_r &&
+      32'(u_load.rcv_count_r) + 32'(u_load.cache_valid_r) < 32'(u_load.cache_sent_r));
 
   // a block is handed over only with its centre and first mask in place
   assign done_settled = !o_done || (u_load.setup_r && settled_r);
 
-  // Once the block is set up, the centre is four times the coarse vector
-  // clamped to the range, and a cycle later the first mask follows it.
+  // Once the block is set up, the centre is the descriptor's own, and a
+  // cycle later the first mask follows it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settled_r <= 1'b0;
@@ -136,8 +138,41 @@ module vtnr_fine_load_props
 
   assign centre_match = !(u_load.busy_r && u_load.setup_r) || (
       o_search.range == block_range_r &&
-      o_search.cx == clamp(o_desc.coarse.x, block_range_r) &&
-      o_search.cy == clamp(o_desc.coarse.y, block_range_r));
+      o_search.cx == CENTRE_W'(o_desc.centre.x) &&
+      o_search.cy == CENTRE_W'(o_desc.centre.y));
+
+  // line and half of the read held on the port, the last one sent
+  logic [31:0] held_line;
+  logic        held_half;
+
+  always_comb begin
+    logic [31:0] index;
+    index     = 32'(u_load.cache_sent_r) - 32'd1;
+    held_line = u_load.search_r.block16 ? index / 2 : index;
+    held_half = u_load.search_r.block16 && index[0];
+  end
+
+  // Every window read lies inside the window posted around the centre,
+  // B + 6 pixels square from the centre less three, of which an 8x8 read
+  // uses its first 14 pixels.
+  always_comb begin
+    pos_t block_x;
+    pos_t block_y;
+    pos_t first_x;
+    pos_t first_y;
+    pos_t side;
+    pos_t used;
+    block_x = o_search.block16 ? pos_t'(o_desc.bx) <<< 4 : pos_t'(o_desc.bx) <<< 3;
+    block_y = o_search.block16 ? pos_t'(o_desc.by) <<< 4 : pos_t'(o_desc.by) <<< 3;
+    first_x = block_x + pos_t'(o_desc.centre.x) - pos_t'(FINE_MARGIN_LO);
+    first_y = block_y + pos_t'(o_desc.centre.y) - pos_t'(FINE_MARGIN_LO);
+    side    = o_search.block16 ? pos_t'(WIN_SIDE) : pos_t'(SUB_SIDE);
+    used    = o_search.block16 ? pos_t'(SEG_PIXELS) : pos_t'(SUB_SIDE);
+    read_in_window = !(u_load.busy_r && o_cache_req_valid) || (
+        o_cache_req.x >= first_x && o_cache_req.x + used <= first_x + side &&
+        o_cache_req.y >= first_y && o_cache_req.y < first_y + side);
+  end
+
   assign mask_match = !(settled_r && u_load.busy_r) ||
       o_first_mask == grid_mask(full_ok(o_search.cx, o_search.range),
                                 full_ok(o_search.cy, o_search.range));
@@ -159,6 +194,7 @@ module vtnr_fine_load_props
     end
     if (i_rst_n) begin
       assume (accept_legal);
+      assume (centre_legal);
       assume (take_legal);
       assume (lb_rsp_legal);
       assume (cache_rsp_legal);
@@ -167,7 +203,8 @@ module vtnr_fine_load_props
 
   always_comb begin
     if (i_rst_n) begin
-      f_centre_clamp : assert (centre_match);
+      f_centre_taken : assert (centre_match);
+      f_read_in_window : assert (read_in_window);
       f_first_mask : assert (mask_match);
       f_done_settled : assert (done_settled);
       if (u_load.busy_r) begin
@@ -189,14 +226,42 @@ module vtnr_fine_load_props
       if (u_load.busy_r && u_load.lb_sent_r != '0) begin
         h_sent_settled : assert (u_load.setup_r && settled_r);
       end
+
+      // window read counters, and the read held on the port
+      h_read_idle : assert (u_load.busy_r || !u_load.cache_valid_r);
+      if (u_load.busy_r) begin
+        h_reads_sent : assert (u_load.cache_sent_r <= u_load.window_reads);
+        h_reads_ref : assert (u_load.has_ref_r || (u_load.cache_sent_r == '0 && !u_load.cache_valid_r));
+        h_reads_answered :
+        assert (32'(u_load.rcv_count_r) + 32'(u_load.cache_valid_r) <= 32'(u_load.cache_sent_r));
+        h_read_count :
+        assert (u_load.search_r.block16 ?
+                (32'(u_load.req_line_r) == 32'(u_load.cache_sent_r) / 2 &&
+                 u_load.req_half_r == u_load.cache_sent_r[0]) :
+                (32'(u_load.req_line_r) == 32'(u_load.cache_sent_r) && !u_load.req_half_r));
+      end
+      if (u_load.busy_r && u_load.setup_r) begin
+        h_origin :
+        assert (u_load.origin_x_r == pos_t'(u_load.block_x) + pos_t'(o_desc.centre.x) -
+                                     pos_t'(FINE_MARGIN_LO) &&
+                u_load.origin_y_r == pos_t'(u_load.block_y) + pos_t'(o_desc.centre.y) -
+                                     pos_t'(FINE_MARGIN_LO));
+      end
+      if (u_load.busy_r && u_load.cache_valid_r) begin
+        h_read_held :
+        assert (u_load.cache_sent_r != '0 && u_load.setup_r &&
+                o_cache_req.y == u_load.origin_y_r + pos_t'(held_line) &&
+                o_cache_req.x == u_load.origin_x_r + (held_half ? pos_t'(SECOND_X) : pos_t'(0)));
+      end
     end
   end
 
   always_comb begin
     if (i_rst_n) begin
-      c_clamped :
+      c_centre_at_range :
       cover (settled_r && u_load.busy_r && o_search.cx == CENTRE_W'(o_search.range) &&
-             o_search.range == RANGE_W'(MIN_RANGE) && o_desc.coarse.x == VEC_W'(2));
+             o_search.range == RANGE_W'(MIN_RANGE));
+      c_read_at_edge : cover (o_cache_req_valid && o_search.cy == -CENTRE_W'(o_search.range));
       c_handover : cover (o_done && i_take);
     end
   end
@@ -224,9 +289,17 @@ module vtnr_fine_load_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_legal)
   else fail("testbench took a block that was not loaded");
 
-  a_centre_clamp :
+  m_centre_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) centre_legal)
+  else fail("testbench gave a block whose centre lies outside its range");
+
+  a_centre_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) centre_match)
-  else fail("centre differs from the clamped coarse vector");
+  else fail("centre differs from the descriptor's centre");
+
+  a_read_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_in_window)
+  else fail("window read outside the posted window");
 
   a_first_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_match)
