@@ -368,8 +368,12 @@ The loader properties are listed below.
 ================ ==============================================================
 Property         Claim
 ================ ==============================================================
-f_centre_clamp   once a block is set up, each centre component is four times
-                 the coarse component clamped to plus or minus R
+f_centre_taken   once a block is set up, its search centre is the descriptor's
+                 ``centre``, unchanged
+f_read_in_window every window read lies inside the window posted around the
+                 centre, B + 6 pixels a side from three pixels left of and
+                 above the displaced block (the first 14 pixels of a read at
+                 8x8)
 f_first_mask     a cycle later, the first-round mask is the grid of full-pixel
                  offsets whose position lies within plus or minus R
 f_done_settled   ``o_done`` is asserted only once the block is set up and its
@@ -379,8 +383,9 @@ f_done_settled   ``o_done`` is asserted only once the block is set up and its
 Because the fine estimator starts a search only when it takes a loaded block,
 ``f_done_settled`` gives the search the centre and mask of the two properties
 above. The helpers count the lines in the deviation pipeline against the line
-responses and the line requests, and tie every sent line request to a settled
-setup.
+responses and the line requests, tie every sent line request to a settled
+setup, and tie the window read held on the port to the read counters and the
+window origin.
 
 4.10 Composer front
 -------------------
@@ -508,9 +513,11 @@ vtnr_seq_slots an allocation names a free slot, an acknowledgement names an
                slot with a burst in flight or one issued in the same cycle
 fine search    a block starts only while the search is idle, with a range of
                4 to 16, a centre within the range and the loader's first mask
-fine loader    the context of an accepted block has a range of 4 to 16, a
-               block is taken only when loaded, and a line or window response
-               answers a request of the block in hand
+fine loader    the context of an accepted block has a range of 4 to 16, the
+               block starts inside the largest frame and its centre lies
+               within the range, a block is taken only when loaded, and a
+               line or window response answers a request of the block in
+               hand that the port has taken
 composer front the context of an offered or a held block has a range of 4 to
                16, and a held block keeps the range it was taken with
 composer       a ready slot keeps its settings until it is freed, and one that
@@ -545,8 +552,8 @@ vtnr_seq_slots ``a_alloc_slot``, ``a_alloc_free``, ``a_ack_writing``,
                ``a_rd_issue_slot``, ``a_rd_count_limit``, ``a_rd_done_counted``
 fine search    ``a_start_idle``, ``a_start_range``, ``a_start_centre``,
                ``a_start_mask``
-fine loader    ``a_accept_range``, ``a_take_done``, ``a_lb_rsp_expected``,
-               ``a_cache_rsp_expected``
+fine loader    ``a_accept_range``, ``a_centre_range``, ``a_take_done``,
+               ``a_lb_rsp_expected``, ``a_cache_rsp_expected``
 composer front ``a_desc_range_legal``, ``a_held_range_legal``,
                ``a_range_taken``, ``a_range_kept``
 composer       ``a_slot_legal``, ``a_slot_kept``, ``a_pred_kept``

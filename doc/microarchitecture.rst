@@ -55,7 +55,8 @@ Tile cache         vtnr_cache,               Four per-reference tile caches,
 Coarse estimator   vtnr_coarse,              Current decimated ring, decimated
                    vtnr_coarse_cur,          band of frame t-1, search pipe
                    vtnr_coarse_band,
-                   vtnr_coarse_search,
+                   vtnr_coarse_search,       SAD table
+                   vtnr_coarse_surface,
                    vtnr_coarse_result
 Fine estimator     vtnr_fine,                Current block and window buffers,
                    vtnr_fine_load,           candidate masks, one
@@ -512,10 +513,10 @@ input queue into a load stage, which works out the block's decimated support,
 its band window and its ring groups in two register stages, and copies the
 support and the window from the current ring and the band into a load buffer. The search
 (``vtnr_coarse_search``) then takes the whole buffer, so the next block loads
-while this one is searched. A result stage sets ``coarse``, ORs a sticky
+while this one is searched. A result stage sets ``coarse`` and ``centre``, ORs a sticky
 per-context flag into ``failed[0]`` and sets ``coarse_lost`` and ``v1_lost``
 when the block's own band lines failed. It posts the fine window of frame t-1
-to cache 0 and holds the block until the post is taken, then writes the
+around the centre to cache 0 and holds the block until the post is taken, then writes the
 returned handle into ``handle[0]``, sets ``posted[0]`` and feeds an output
 queue of eight descriptors. The output queue lets the coarse
 estimator run about one DRAM round trip ahead of the fine estimator.
@@ -545,9 +546,42 @@ The search keeps a 12 x 12 window of decimated samples whose rows shift up as
 the search moves down, evaluates two candidates a cycle on 32
 absolute-difference units, and applies the penalty and the tie rules. It takes
 ``(2C + 1)^2 / 2 + 8`` cycles a block, and the next search waits for the
-winner because the winner is the next block's left vector. The table below
-gives the steady rate at RANGE 16, measured by the ``coarse_rate_b8`` and
-``coarse_rate_b16`` tests of ``make test``.
+winner because the winner is the next block's left vector. The search also
+hands the plain SAD of every candidate, without the penalty, to the SAD table
+(``vtnr_coarse_surface``), two a cycle from its sum stage.
+
+The SAD table holds two banks of 9 x 9 plain SADs of 20 bits, 3,240 bits of
+flops. The search writes one bank while the offset of the block before it is
+read from the other, and the bank changes at every search start. When a block
+moves into the result stage, the table reads the winner's SAD and those of
+its four neighbours in one cycle and forms the offset of each axis in the
+stages listed below, with no divide. The result stage then adds the offset to
+four times the coarse vector, clamps the sum to plus or minus R, writes it to
+``centre`` and, a cycle later, forms the window origin from it. The window
+keeps its size of B + 6 pixels a side. The block waits in the result stage
+for these eight cycles while the next block is already searched, so the rate
+does not change.
+
+The table below lists the offset stages. No stage has more than one add or
+compare of up to 23 bits in its path, to meet the 320 MHz clock.
+
+===== ===============================================================
+Stage Work
+===== ===============================================================
+1     Winner, span C and the bank of the finished search registered
+2     Five SADs read, and whether both neighbours of each axis lie in
+      plus or minus C
+3     S- - S0 and S+ - S0 per axis
+4     den as their sum, n as the magnitude of their difference, and the
+      rule of the specification (neighbours inside, S0 no greater than
+      either)
+5     4n and 3 x den, and whether den is above zero
+6     Offset 0, 1 or 2 from the compares of 4n with den and 3 x den,
+      signed toward the lower neighbour, or 0 where the rule fails
+===== ===============================================================
+
+The table below gives the steady rate at RANGE 16, measured by the
+``coarse_rate_b8`` and ``coarse_rate_b16`` tests of ``make test``.
 
 ======== ============== =================
 Block    Cycles a block Limit (0.9 x B^2)
@@ -565,7 +599,9 @@ drain stage, followed by an output FIFO of four descriptors. The load stage
 current lines from the line buffer (line H-1 stands in for lines below the
 frame) and the (B+6) x (B+6) window of frame t-1 from cache 0, one request a
 line at 8x8 and two at 16x16 (at x0 and x0 + 5), each with the block's cache
-handle. It computes DEV as the lines arrive and ORs the poison of the window
+handle. The window starts three pixels left of and above the block displaced
+by ``centre``, which the coarse estimator has already clamped and posted the
+window around, so the loader clamps nothing. It computes DEV as the lines arrive and ORs the poison of the window
 pixels only into ``failed[0]`` and ``v1_lost``. A finished load is held until
 the search stage takes it, so the next block loads while the current one is
 searched.
@@ -582,6 +618,13 @@ absolute-difference array (``vtnr_sad_array``), whose cost appears
 ``|vx| + |vy|``, then raster order) also forms the next round's masks, so the
 gap between rounds is seven cycles. A block enters the search only when the
 output FIFO has room, so a winner never waits.
+
+Every window read lies inside the posted window, which the loader asserts
+and its proof shows. The estimator also asserts that the warp's source of v1,
+from ``floor(v1 / 4)`` to ``ceil(v1 / 4) + B - 1`` pixels from the block,
+lies inside the same window, because the warp reads it through the same
+handle. With the centre c, v1 lies within 11 quarter pixels of 4c, so the
+source lies between c - 3 and c + B + 2.
 
 The table below gives the storage, all in flops because one candidate reads
 81 reference samples in a cycle.
@@ -631,12 +674,14 @@ vtnr_composer                FIFO of eight blocks and the connections
 
 The front stage takes one descriptor at a time. When ``v1_lost`` is set it
 first replaces v1 by the substitute of the specification's section 8.2, from
-the last good v1 of the row, which it keeps per context, or from the coarse
-vector. It computes the block centre and its field entry (ex, ey), waits until
+the last good v1 of the row, which it keeps per context, or from the
+fine-search centre in quarter pixels (``4 x centre``). It computes the block centre and its field entry (ex, ey), waits until
 block row ey of the band is resident, reads the entry and forms the three
 predictors. It then posts the window of every present reference to its cache,
 holds each post until it is taken, and pushes the block into the FIFO with the
-returned handles once every post is taken. A block takes six or seven cycles
+returned handles once every post is taken. Each window covers the warp's
+source of every candidate within one quarter pixel of its predictor, which
+the front asserts, so the warp's reads of the final vectors stay inside it. A block takes six or seven cycles
 in the front stage when the caches take its posts at once. The front stage
 never waits for the result of another block.
 

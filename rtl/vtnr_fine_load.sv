@@ -517,9 +517,11 @@ module vtnr_fine_load
   a_window_posted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cache_req_valid |-> desc_r.posted[0] && (o_cache_req.handle == desc_r.handle[0]));
+  // a read still held on the port has not been taken, so it is not answered
   a_cache_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cache_rsp_valid |-> busy_r && has_ref_r && (rcv_count_r < cache_sent_r));
+    i_cache_rsp_valid |-> busy_r && has_ref_r &&
+                          (READS_W'(rcv_count_r) + READS_W'(cache_valid_r) < cache_sent_r));
 
   // the window and the block are never written once they are complete
   a_window_quiet :
