@@ -94,6 +94,9 @@ module tb_coarse;
   bit slot_fail = 1'b0;
   bit perf = 1'b0;
   bit debug = 1'b0;
+  int fixed_range = 0;
+  int fixed_penalty = -1;
+  int fixed_block16 = -1;
 
   // one frame
   int unsigned f_width[MAX_FRAMES];
@@ -168,6 +171,10 @@ module tb_coarse;
           f_width[f]  = 2048;
           f_height[f] = 128;
         end
+        "surface": begin
+          f_width[f]  = 192;
+          f_height[f] = 320;
+        end
         default: begin
           f_width[f]  = $urandom_range(64, 300);
           f_height[f] = $urandom_range(64, 160);
@@ -175,6 +182,7 @@ module tb_coarse;
       endcase
       if (mode == "perf8" || mode == "perf8_wide") f_block16[f] = 1'b0;
       else if (mode == "perf16" || mode == "perf16_wide") f_block16[f] = 1'b1;
+      else if (fixed_block16 >= 0) f_block16[f] = fixed_block16[0];
       else if (f > 0 && $urandom_range(0, 3) != 0) f_block16[f] = f_block16[f-1];
       else f_block16[f] = 1'($urandom_range(0, 1));
 
@@ -188,6 +196,8 @@ module tb_coarse;
       f_range[f] = perf ? 16 : $urandom_range(4, 16);
       f_penalty[f] = (mode == "penalty") ?
           $urandom_range(0, 255) : ($urandom_range(0, 2) == 0) ? $urandom_range(0, 40) : 0;
+      if (fixed_range > 0) f_range[f] = fixed_range;
+      if (fixed_penalty >= 0) f_penalty[f] = fixed_penalty;
       f_fail_row[f] = $urandom_range(0, blocks_of(f_height[f], f_block16[f]) - 1);
 
       f_cfg[f] = '0;
@@ -212,6 +222,10 @@ module tb_coarse;
       shift_x = $urandom_range(0, 6) - 3;
       shift_y = $urandom_range(0, 6) - 3;
       noise_scale = (mode == "flat") ? 0 : 1;
+      if (mode == "surface") begin
+        design_frame(f, dw, dh);
+        continue;
+      end
       for (int y = 0; y < dh; y++) begin
         dec_image[f][y] = new[dw];
         for (int x = 0; x < dw; x++) begin
@@ -234,6 +248,143 @@ module tb_coarse;
         f_bad_line[f][($urandom_range(0, 1)==0)?0 : $urandom_range(1, dh-1)] = 1'b1;
       end
       for (int y = dh; y < MAX_DEC_H; y++) f_bad_line[f][y] = 1'b0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Constructed cost surfaces
+  // ===========================================================================
+
+  // Against a current frame of constant level, a reference of that level
+  // plus g(x) + h(y) gives the plain SAD 4 x (G(cx) + H(cy)), where G and H
+  // are sums of g and h over the four support samples. Designs are placed
+  // 12 decimated samples apart, so none shares a sample with another.
+  localparam int unsigned LEVEL = 1000;
+  localparam int unsigned DESIGN_PITCH = 12;
+  localparam int unsigned DESIGN_KINDS = 16;
+
+  int unsigned design_count = 0;
+  // Each axis takes the kinds in turn, so that every kind falls on H, where
+  // block column 0 has a left vector of zero.
+  int unsigned axis_designs[2] = '{0, 0};
+
+  // Profile of the sums over the candidates -C to C, with the winner
+  // intended at w and its neighbours a and b above it.
+  function automatic void design_profile(int kind, int c, int penalty, ref longint profile[]);
+    int     w = (c > 1) ? int'($urandom_range(0, 2 * c - 2)) - (c - 1) : 0;
+    longint a;
+    longint b;
+    longint slope;
+    design_count++;
+    a = 0;
+    b = 0;
+    case (kind)
+      0: begin  // 4n = den
+        a = 500;
+        b = 300;
+      end
+      1: begin
+        a = 300;
+        b = 500;
+      end
+      2: begin  // just past 0.5
+        a = 510;
+        b = 300;
+      end
+      3: begin  // 4n = 3 den
+        a = 700;
+        b = 100;
+      end
+      4: begin
+        a = 100;
+        b = 700;
+      end
+      5: begin  // just past 1.5
+        a = 710;
+        b = 100;
+      end
+      6: begin
+        a = 100;
+        b = 710;
+      end
+      7: w = 0;  // flat around the origin
+      8: begin
+        // With a penalty, the winner sits above its outer neighbour by less
+        // than the penalty. Without one, the outer neighbour equals it.
+        w = (c > 1) ? $urandom_range(0, c - 1) : 0;
+        a = 900;
+        b = (penalty >= 8) ? -longint'(penalty / 8) : 0;
+      end
+      9: begin  // winner at +C
+        w = c;
+        a = 400;
+      end
+      10: begin  // winner at -C
+        w = -c;
+        b = 400;
+      end
+      11: begin  // offset 2 toward the nearer end of the range
+        w = (c > 1) ? (c - 1) * ($urandom_range(0, 1) ? 1 : -1) : 0;
+        a = (w >= 0) ? 710 : 100;
+        b = (w >= 0) ? 100 : 710;
+      end
+      default: ;
+    endcase
+    slope = 1000;
+    for (int t = -c; t <= c; t++) begin
+      if (kind >= 12) profile[t+c] = 60 * $urandom_range(0, 7);
+      else if (t == w) profile[t+c] = 0;
+      else if (t == w - 1) profile[t+c] = a;
+      else if (t == w + 1) profile[t+c] = b;
+      else profile[t+c] = (a > b ? a : b) + slope * ((t > w) ? t - w : w - t);
+    end
+  endfunction
+
+  // Samples s0 - C to s0 + 3 + C whose sliding sums of four give the profile
+  function automatic void design_line(int kind, int c, int penalty, ref int line[]);
+    longint profile[];
+    longint value  [];
+    longint lowest = 0;
+    profile = new[2 * c + 1];
+    value   = new[2 * c + 4];
+    design_profile(kind, c, penalty, profile);
+    for (int t = 0; t < 4; t++) value[t] = 0;
+    for (int t = 0; t < 2 * c; t++) value[t+4] = value[t] + profile[t+1] - profile[t];
+    foreach (value[t]) if (value[t] < lowest) lowest = value[t];
+    line = new[2 * c + 4];
+    foreach (value[t]) line[t] = int'(value[t] - lowest);
+  endfunction
+
+  // Even frames carry designs, on H for block column 0 (left vector zero)
+  // and on G in alternate designed frames. Odd frames are flat current
+  // frames.
+  task automatic design_frame(int f, int dw, int dh);
+    int c = (int'(f_range[f]) + 3) / 4;
+    int first = f_block16[f] ? 4 : 5;  // first support sample of a designed column
+    int g[];
+    int h[];
+    int line[];
+    bit on_x = (f % 4) == 2;
+
+    g = new[dw];
+    h = new[dh];
+    foreach (g[x]) g[x] = 0;
+    foreach (h[y]) h[y] = 0;
+    if (f % 2 == 0) begin
+      // rows 4 + 12m start a support at both block sizes (by = 1 + 3m or 3 + 6m)
+      for (int s0 = on_x ? first : 4; s0 + 3 + c < (on_x ? dw : dh); s0 += DESIGN_PITCH) begin
+        design_line(axis_designs[on_x] % DESIGN_KINDS, c, int'(f_penalty[f]), line);
+        axis_designs[on_x]++;
+        foreach (line[t]) begin
+          if (on_x) g[s0-c+t] = line[t];
+          else h[s0-c+t] = line[t];
+        end
+      end
+    end
+    for (int y = 0; y < dh; y++) begin
+      dec_image[f][y] = new[dw];
+      for (int x = 0; x < dw; x++) dec_image[f][y][x] = PIXEL_W'(LEVEL + g[x] + h[y]);
+      f_bad_line[f][y] = 1'b0;
     end
   endtask
 
@@ -584,9 +735,66 @@ module tb_coarse;
         clampi(x, 0, int'(f_geom[f].dec_width)-1)];
   endfunction
 
-  // best (cx, cy) of one block, and whether its window holds a failed line
+  // Offset in full pixels on one axis from the winner's plain SAD and its two
+  // neighbours', rounded to nearest with ties toward zero.
+  function automatic int sub_offset(longint minus, longint winner, longint plus);
+    longint den;
+    longint n;
+    den = minus + plus - 2 * winner;
+    n   = (minus > plus) ? minus - plus : plus - minus;
+    if (winner > minus || winner > plus || den <= 0 || 4 * n <= den) return 0;
+    return ((minus > plus) ? 1 : -1) * ((4 * n > 3 * den) ? 2 : 1);
+  endfunction
+
+  // offset cases seen on the blocks checked
+  typedef enum int {
+    CASE_OFFSET_ZERO,
+    CASE_OFFSET_ONE,
+    CASE_OFFSET_TWO,
+    CASE_TIE_HALF,
+    CASE_TIE_ONE_HALF,
+    CASE_FLAT,
+    CASE_CONCAVE,
+    CASE_EDGE,
+    CASE_CLAMPED,
+    CASES
+  } offset_case_e;
+
+  int unsigned case_count[CASES];
+  string case_name[CASES] = '{
+      "offset 0",
+      "offset 1",
+      "offset 2",
+      "tie 4n = den",
+      "tie 4n = 3 den",
+      "flat, den 0",
+      "winner above a neighbour",
+      "neighbour outside the search",
+      "centre clamped to the range"
+  };
+
+  function automatic void count_axis(longint minus, longint winner, longint plus, bit both_in,
+                                     int offset);
+    longint den;
+    longint n;
+    den = minus + plus - 2 * winner;
+    n   = (minus > plus) ? minus - plus : plus - minus;
+    case_count[CASE_OFFSET_ZERO + absi(offset)]++;
+    if (!both_in) begin
+      case_count[CASE_EDGE]++;
+      return;
+    end
+    if (winner > minus || winner > plus) case_count[CASE_CONCAVE]++;
+    else if (den == 0) case_count[CASE_FLAT]++;
+    else if (4 * n == den) case_count[CASE_TIE_HALF]++;
+    else if (4 * n == 3 * den) case_count[CASE_TIE_ONE_HALF]++;
+  endfunction
+
+  // best (cx, cy) of one block, its fine-search centre, and whether its
+  // window holds a failed line
   task automatic search_block(int f, int bx, int by, int lx, int ly, output int best_x,
-                              output int best_y, output bit window_bad);
+                              output int best_y, output int centre_x, output int centre_y,
+                              output bit window_bad);
     int     c;
     int     dw;
     int     dh;
@@ -595,6 +803,9 @@ module tb_coarse;
     longint best_cost;
     int     best_size;
     int     b;
+    int     offset_x;
+    int     offset_y;
+    longint plain     [-int'(MAX_COARSE):int'(MAX_COARSE)][-int'(MAX_COARSE):int'(MAX_COARSE)];
     c = (f_range[f] + 3) / 4;
     dw = int'(f_geom[f].dec_width);
     dh = int'(f_geom[f].dec_height);
@@ -618,6 +829,7 @@ module tb_coarse;
                 absi(int'(sample (f, xs[i], ys[j])) - int'(sample (f - 1, xs[i] + cx, ys[j] + cy)));
           end
         end
+        plain[cy][cx] = sad;
         cost = sad + f_penalty[f] * (absi(cx - lx) + absi(cy - ly));
         if (best_cost < 0 || cost < best_cost || (cost == best_cost && size < best_size)) begin
           best_cost = cost;
@@ -627,6 +839,23 @@ module tb_coarse;
         end
       end
     end
+
+    // sub-sample offset and the clamped centre
+    offset_x = (absi(best_x) < c) ? sub_offset(
+        plain[best_y][best_x-1], plain[best_y][best_x], plain[best_y][best_x+1]
+    ) : 0;
+    offset_y = (absi(best_y) < c) ? sub_offset(
+        plain[best_y-1][best_x], plain[best_y][best_x], plain[best_y+1][best_x]
+    ) : 0;
+    centre_x = clampi(4 * best_x + offset_x, -int'(f_range[f]), int'(f_range[f]));
+    centre_y = clampi(4 * best_y + offset_y, -int'(f_range[f]), int'(f_range[f]));
+    count_axis(absi(best_x) < c ? plain[best_y][best_x-1] : 0, plain[best_y][best_x],
+               absi(best_x) < c ? plain[best_y][best_x+1] : 0, absi(best_x) < c, offset_x);
+    count_axis(absi(best_y) < c ? plain[best_y-1][best_x] : 0, plain[best_y][best_x],
+               absi(best_y) < c ? plain[best_y+1][best_x] : 0, absi(best_y) < c, offset_y);
+    if (centre_x != 4 * best_x + offset_x) case_count[CASE_CLAMPED]++;
+    if (centre_y != 4 * best_y + offset_y) case_count[CASE_CLAMPED]++;
+
     window_bad = 1'b0;
     for (int y = clampi(ys[0] - c, 0, dh - 1); y <= clampi(ys[3] + c, 0, dh - 1); y++) begin
       if (failed_line[f-1][y]) window_bad = 1'b1;
@@ -675,6 +904,7 @@ module tb_coarse;
   int unsigned failed_blocks = 0;
   int unsigned lost_blocks = 0;
   int unsigned nonzero_vectors = 0;
+  int unsigned moved_centres = 0;
   int          left_x = 0;
   int          left_y = 0;
   bit          sticky = 1'b0;
@@ -683,7 +913,8 @@ module tb_coarse;
   int unsigned frame_blocks        [MAX_FRAMES];
 
   // The block's post must have been taken before the block leaves, and
-  // posts are taken in block order.
+  // posts are taken in block order. Its window is centred on the block's
+  // fine-search centre.
   task automatic check_post(int f, int bx, int by, inout desc_t want);
     taken_post_t taken;
     int          b;
@@ -692,8 +923,8 @@ module tb_coarse;
     logic [14:0] x0;
     logic [14:0] y0;
     b  = f_block16[f] ? 16 : 8;
-    cx = clampi(4 * $signed(out_desc.coarse.x), -int'(f_range[f]), int'(f_range[f]));
-    cy = clampi(4 * $signed(out_desc.coarse.y), -int'(f_range[f]), int'(f_range[f]));
+    cx = $signed(want.centre.x);
+    cy = $signed(want.centre.y);
     x0 = 15'(bx * b + cx - 3);
     y0 = 15'(by * b + cy - 3);
     want.posted = NUM_REFS'(1);
@@ -723,6 +954,8 @@ module tb_coarse;
       int         by;
       int         best_x;
       int         best_y;
+      int         centre_x;
+      int         centre_y;
       bit         window_bad;
       if (sent_q.size() == 0) begin
         $display("ERROR descriptor out with none in");
@@ -744,12 +977,14 @@ module tb_coarse;
           left_y = 0;
         end
         want.coarse      = '0;
+        want.centre      = '0;
         want.coarse_lost = 1'b0;
         want.v1_lost     = 1'b0;
         want.posted      = '0;
         want.handle      = '0;
         if (f_ref[f]) begin
-          search_block(f, bx, by, left_x, left_y, best_x, best_y, window_bad);
+          search_block(f, bx, by, left_x, left_y, best_x, best_y, centre_x, centre_y,
+                       window_bad);
           sticky |= window_bad;
           ref_blocks++;
           left_x = $signed(out_desc.coarse.x);
@@ -759,10 +994,22 @@ module tb_coarse;
           if (!window_bad) begin
             want.coarse.x = vec_comp_t'(best_x);
             want.coarse.y = vec_comp_t'(best_y);
+            want.centre.x = vec_comp_t'(centre_x);
+            want.centre.y = vec_comp_t'(centre_y);
             if (best_x != 0 || best_y != 0) nonzero_vectors++;
+            if (centre_x != 4 * best_x || centre_y != 4 * best_y) moved_centres++;
           end else begin
             want.coarse = out_desc.coarse;
+            want.centre = out_desc.centre;
             lost_blocks++;
+          end
+
+          // a centre built from failed data still lies in the range
+          if (absi($signed(out_desc.centre.x)) > int'(f_range[f]) ||
+              absi($signed(out_desc.centre.y)) > int'(f_range[f])) begin
+            $display("ERROR frame %0d block (%0d, %0d): centre (%0d, %0d) outside range %0d", f,
+                     bx, by, $signed(out_desc.centre.x), $signed(out_desc.centre.y), f_range[f]);
+            errors++;
           end
           if (sticky) failed_blocks++;
           want.failed[0]   = want.failed[0] | sticky;
@@ -772,12 +1019,15 @@ module tb_coarse;
         end
         if (out_desc !== want) begin
           $display(
-              "ERROR frame %0d block (%0d, %0d): out coarse (%0d, %0d) failed %b lost %b%b posted %b handle %0d, want (%0d, %0d) failed %b lost %b%b posted %b handle %0d%s",
-              f, bx, by, int'(out_desc.coarse.x), int'(out_desc.coarse.y), out_desc.failed,
+              "ERROR frame %0d block (%0d, %0d): out coarse (%0d, %0d) centre (%0d, %0d) failed %b lost %b%b posted %b handle %0d, want (%0d, %0d) centre (%0d, %0d) failed %b lost %b%b posted %b handle %0d%s",
+              f, bx, by, int'(out_desc.coarse.x), int'(out_desc.coarse.y),
+              int'(out_desc.centre.x), int'(out_desc.centre.y), out_desc.failed,
               out_desc.coarse_lost, out_desc.v1_lost, out_desc.posted, out_desc.handle[0],
-              int'(want.coarse.x), int'(want.coarse.y), want.failed, want.coarse_lost,
-              want.v1_lost, want.posted, want.handle[0],
-              (out_desc.coarse == want.coarse && out_desc.failed == want.failed) ? ", or other fields" : "");
+              int'(want.coarse.x), int'(want.coarse.y), int'(want.centre.x),
+              int'(want.centre.y), want.failed, want.coarse_lost, want.v1_lost, want.posted,
+              want.handle[0],
+              (out_desc.coarse == want.coarse && out_desc.centre == want.centre &&
+               out_desc.failed == want.failed) ? ", or other fields" : "");
           errors++;
         end
         out_count++;
@@ -798,6 +1048,21 @@ module tb_coarse;
     end
   endtask
 
+  // Constructed surfaces must reach every case that the range and penalty
+  // allow. A clamped centre needs a range that is not a multiple of 4.
+  task automatic check_cases();
+    int unsigned c = (fixed_range + 3) / 4;
+    for (int k = 0; k < CASES; k++) begin
+      bit needed = 1'b1;
+      if (k == CASE_CLAMPED) needed = c > 1 && fixed_range % 4 != 0;
+      if (k == CASE_CONCAVE) needed = fixed_penalty >= 8;
+      if (needed && case_count[k] == 0) begin
+        $display("ERROR no block reached the case %s", case_name[k]);
+        errors++;
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Test
   // ===========================================================================
@@ -807,6 +1072,9 @@ module tb_coarse;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     debug = $test$plusargs("debug");
+    void'($value$plusargs("range=%d", fixed_range));
+    void'($value$plusargs("penalty=%d", fixed_penalty));
+    void'($value$plusargs("block16=%d", fixed_block16));
     void'($urandom(seed));
     frames = 6;
     watchdog_cycles = 4_000_000;
@@ -831,6 +1099,7 @@ module tb_coarse;
         beat_errors = 1'b1;
       end
       "wide", "full": frames = 3;
+      "surface":      frames = MAX_FRAMES;
       "perf8", "perf16", "perf8_wide", "perf16_wide": begin
         frames       = 3;
         out_gap_max  = 0;
@@ -885,6 +1154,10 @@ module tb_coarse;
              out_count, ref_blocks, failed_blocks, lost_blocks, nonzero_vectors);
     $display("RESULT read requests %0d, beats %0d, failed bursts %0d, posts %0d",
              read_requests, read_beats, failed_bursts, posts_taken);
+    $display("RESULT %0d centres moved from 4 x coarse, %0d designed profiles", moved_centres,
+             design_count);
+    for (int k = 0; k < CASES; k++) $display("RESULT axis case %-30s %0d", case_name[k], case_count[k]);
+    if (mode == "surface") check_cases();
     for (int f = 1; f < frames; f++) begin
       if (f_ref[f] && frame_blocks[f] > 1) begin
         real rate;
