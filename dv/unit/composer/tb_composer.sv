@@ -396,8 +396,8 @@ module tb_composer;
         base_x = good_x;
         base_y = good_y;
       end else if (!desc.coarse_lost) begin
-        base_x = 16 * int'(desc.coarse.x);
-        base_y = 16 * int'(desc.coarse.y);
+        base_x = 4 * int'(desc.centre.x);
+        base_y = 4 * int'(desc.centre.y);
       end else begin
         base_x = 0;
         base_y = 0;
@@ -525,6 +525,8 @@ module tb_composer;
         desc.dev_valid = 1'($urandom);
         desc.coarse.x = VEC_W'($urandom_range(0, 2 * span) - span);
         desc.coarse.y = VEC_W'($urandom_range(0, 2 * span) - span);
+        desc.centre.x = VEC_W'($urandom_range(0, 2 * range) - range);
+        desc.centre.y = VEC_W'($urandom_range(0, 2 * range) - range);
         desc.vec_valid = NUM_REFS'($urandom);
         desc.sad_valid = NUM_REFS'($urandom);
         for (int k = 0; k < NUM_REFS; k++) begin

@@ -115,7 +115,7 @@ module tb_fine;
   int unsigned              shift_blocks = 0;
   int unsigned              shift_found = 0;
   int unsigned              window_hits = 0;
-  int unsigned              centre_clamped = 0;
+  int unsigned              centre_at_limit = 0;
   int unsigned              border_blocks = 0;
   int unsigned              edge_frames = 0;
 
@@ -351,6 +351,7 @@ module tb_fine;
     `TB_FINE_FIELD(frame_last)
     `TB_FINE_FIELD(block_sum)
     `TB_FINE_FIELD(coarse)
+    `TB_FINE_FIELD(centre)
     `TB_FINE_FIELD(dev_valid)
     if (got.dev_sum !== want.dev_sum)
       return $sformatf("dev_sum expected %0d got %0d", want.dev_sum, got.dev_sum);
@@ -395,9 +396,9 @@ module tb_fine;
     wrong = first_wrong(expected.want, got, expected.check_vec, expected.check_sad);
     if (wrong != "") begin
       string config_text = expected.frame.describe();
-      string coarse_text = vec_text(expected.want.coarse);
-      fail($sformatf("%s block (%0d, %0d) coarse %s: %s", config_text, expected.want.bx,
-                     expected.want.by, coarse_text, wrong));
+      string centre_text = vec_text(expected.want.centre);
+      fail($sformatf("%s block (%0d, %0d) centre %s: %s", config_text, expected.want.bx,
+                     expected.want.by, centre_text, wrong));
     end
     blocks_checked++;
     if (expected.check_vec && expected.check_sad) vectors_checked++;
@@ -487,7 +488,7 @@ module tb_fine;
   // One frame of blocks in block order. The incoming failed[0] is set from
   // a random block on to the end of the frame, as the coarse estimator does.
   task automatic play_frame(int width, int height, bit block16, int range, int content,
-                            int coarse_mode, bit have_ref, int fail_tiles, bit fail_in);
+                            int centre_mode, bit have_ref, int fail_tiles, bit fail_in);
     int        ctx_index = next_ctx;
     ctx_t      ctx;
     fine_frame frame;
@@ -500,7 +501,7 @@ module tb_fine;
     ctx   = make_ctx(width, height, block16, range, have_ref);
     frame = new(ctx_index, ctx);
     frame.fill(content);
-    frame.pick_all_coarse(coarse_mode);
+    frame.pick_all_centres(centre_mode);
     if (fail_tiles != 0 && chance(edge_tile_percent) && frame.fail_edge_tile(2000)) edge_frames++;
     else frame.fail_tiles(fail_tiles);
     fail_from = (fail_in && have_ref) ? $urandom_range(0, frame.blocks_x * frame.blocks_y - 1) : -1;
@@ -532,7 +533,13 @@ module tb_fine;
         desc.row_last   = bx == frame.blocks_x - 1;
         desc.frame_last = desc.row_last && by == frame.blocks_y - 1;
         desc.block_sum  = SUM_W'(frame.block_sum(bx, by));
-        desc.coarse     = frame.coarse_of[index];
+        desc.centre     = frame.centre_of[index];
+        // The unit searches around the centre alone, so the coarse vector
+        // is drawn apart from it.
+        desc.coarse.x   = vec_comp_t'(int'($urandom_range(0, 2 * frame.coarse_limit)) -
+                                      frame.coarse_limit);
+        desc.coarse.y   = vec_comp_t'(int'($urandom_range(0, 2 * frame.coarse_limit)) -
+                                      frame.coarse_limit);
         desc.failed[0]  = fail_from >= 0 && index >= fail_from;
 
         // as the coarse estimator writes them: a posted window with its
@@ -555,15 +562,11 @@ module tb_fine;
         expected.frame  = frame;
 
         if (window_hit) window_hits++;
-        if (frame.centre(
-                desc.coarse.x
-            ) != 4 * int'(desc.coarse.x) || frame.centre(
-                desc.coarse.y
-            ) != 4 * int'(desc.coarse.y))
-          centre_clamped++;
-        if (!frame.interior(bx, by, desc.coarse)) border_blocks++;
+        if (magnitude(int'(desc.centre.x)) == range || magnitude(int'(desc.centre.y)) == range)
+          centre_at_limit++;
+        if (!frame.interior(bx, by, desc.centre)) border_blocks++;
 
-        if (content == CONTENT_SMOOTH && have_ref && frame.interior(bx, by, desc.coarse)) begin
+        if (content == CONTENT_SMOOTH && have_ref && frame.interior(bx, by, desc.centre)) begin
           shift_blocks++;
           if (int'(expected.want.vec[0].x) == frame.shift_x
               && int'(expected.want.vec[0].y) == frame.shift_y)
@@ -595,7 +598,7 @@ module tb_fine;
       default: content = CONTENT_MIXED;
     endcase
     play_frame($urandom_range(MIN_SIZE, max_width), $urandom_range(MIN_SIZE, max_height), block16,
-               range, content, COARSE_MIXED, !chance(noref_percent), chance(fail_percent
+               range, content, CENTRE_MIXED, !chance(noref_percent), chance(fail_percent
                ) ? $urandom_range(1, 4) : 0, chance(fail_in_percent));
   endtask
 
@@ -643,8 +646,8 @@ module tb_fine;
   task automatic run_test();
     case (test)
       "smoke": begin
-        play_frame(64, 64, 1'b1, 8, CONTENT_MIXED, COARSE_MIXED, 1'b1, 0, 1'b0);
-        play_frame(64, 64, 1'b0, 8, CONTENT_MIXED, COARSE_MIXED, 1'b1, 0, 1'b0);
+        play_frame(64, 64, 1'b1, 8, CONTENT_MIXED, CENTRE_MIXED, 1'b1, 0, 1'b0);
+        play_frame(64, 64, 1'b0, 8, CONTENT_MIXED, CENTRE_MIXED, 1'b1, 0, 1'b0);
       end
 
       "random": begin
@@ -665,22 +668,21 @@ module tb_fine;
         for (int range = MIN_RANGE; range <= MAX_RANGE; range++) begin
           for (int b = 0; b < 2; b++)
           play_frame($urandom_range(64, 90), $urandom_range(64, 80), 1'(b), range, CONTENT_MIXED,
-                     COARSE_MIXED, 1'b1, 0, 1'b0);
+                     CENTRE_MIXED, 1'b1, 0, 1'b0);
         end
       end
 
-      // coarse vectors at -C, 0 and C, which the clamp to R changes when
-      // R is not a multiple of four
+      // centres at -R, 0 and R, with ranges that are not a multiple of four
       "clamp": begin
         cache_latency = LATENCY_RANDOM;
         for (int n = 0; n < 8; n++) begin
           int range = (n < 4) ? 5 : 4 * $urandom_range(1, 3) + $urandom_range(1, 3);
           play_frame($urandom_range(64, 100), $urandom_range(64, 100), 1'(n % 2), range,
-                     CONTENT_MIXED, COARSE_EXTREME, 1'b1, 0, 1'b0);
+                     CONTENT_MIXED, CENTRE_EXTREME, 1'b1, 0, 1'b0);
         end
       end
 
-      // sizes off the block grid, coarse vectors pointing off every border
+      // sizes off the block grid, centres pointing off every border
       "borders": begin
         out_ready_percent = 80;
         cache_latency     = LATENCY_RANDOM;
@@ -688,7 +690,7 @@ module tb_fine;
           int width = 16 * $urandom_range(4, 9) + $urandom_range(1, 15);
           int height = 16 * $urandom_range(4, 7) + $urandom_range(1, 15);
           play_frame(width, height, 1'(n % 2), $urandom_range(MIN_RANGE, MAX_RANGE),
-                     (n < 6) ? CONTENT_MIXED : CONTENT_NOISE, COARSE_OUTWARD, 1'b1, 0, 1'b0);
+                     (n < 6) ? CONTENT_MIXED : CONTENT_NOISE, CENTRE_OUTWARD, 1'b1, 0, 1'b0);
         end
       end
 
@@ -698,7 +700,7 @@ module tb_fine;
         for (int n = 0; n < 12; n++) begin
           int content = (n < 4) ? CONTENT_FLAT : (n < 8) ? CONTENT_DIAGONAL : CONTENT_MIXED;
           play_frame($urandom_range(64, 100), $urandom_range(64, 100), 1'(n % 2), $urandom_range(
-                     MIN_RANGE, MAX_RANGE), content, (n % 4 < 2) ? COARSE_MIXED : COARSE_SHIFT,
+                     MIN_RANGE, MAX_RANGE), content, (n % 4 < 2) ? CENTRE_MIXED : CENTRE_SHIFT,
                      1'b1, 0, 1'b0);
         end
       end
@@ -708,14 +710,14 @@ module tb_fine;
         cache_latency = LATENCY_RANDOM;
         for (int n = 0; n < 8; n++)
         play_frame($urandom_range(80, 128), $urandom_range(80, 128), 1'(n % 2), $urandom_range(
-                   MIN_RANGE, MAX_RANGE), CONTENT_SMOOTH, COARSE_SHIFT, 1'b1, 0, 1'b0);
+                   MIN_RANGE, MAX_RANGE), CONTENT_SMOOTH, CENTRE_SHIFT, 1'b1, 0, 1'b0);
       end
 
       // small frames back to back, so that contexts meet in the unit
       "contexts": begin
         for (int n = 0; n < 16; n++)
         play_frame(64, 64, 1'($urandom_range(0, 1)), $urandom_range(MIN_RANGE, MAX_RANGE),
-                   CONTENT_MIXED, COARSE_MIXED, !chance(20), 0, 1'b0);
+                   CONTENT_MIXED, CENTRE_MIXED, !chance(20), 0, 1'b0);
       end
 
       "backpressure": begin
@@ -735,10 +737,9 @@ module tb_fine;
       end
 
       // Failed tiles in every other frame, so the sticky flag must clear at
-      // the next frame. A centre that is a multiple of four keeps every
-      // window edge at least one pixel off the tile grid, so the poisoned
-      // frames use centres clamped to the ranges that bring the right or
-      // bottom edge onto it.
+      // the next frame. The poisoned frames use centres of -R, 0 and R at
+      // ranges that bring the right or bottom window edge onto the tile
+      // grid.
       "poison": begin
         int edge_ranges[6] = '{5, 6, 10, 11, 13, 14};
         out_ready_percent   = 80;
@@ -750,7 +751,7 @@ module tb_fine;
           int range = $urandom_range(MIN_RANGE, MAX_RANGE);
           if (poisoned) range = edge_ranges[$urandom_range(0, 5)];
           play_frame($urandom_range(64, 128), $urandom_range(64, 128), 1'(n / 2 % 2), range,
-                     CONTENT_MIXED, poisoned ? COARSE_EXTREME : COARSE_MIXED, 1'b1,
+                     CONTENT_MIXED, poisoned ? CENTRE_EXTREME : CENTRE_MIXED, 1'b1,
                      poisoned ? $urandom_range(1, 3) : 0, n % 4 == 2);
         end
       end
@@ -760,7 +761,7 @@ module tb_fine;
         cache_latency = LATENCY_RANDOM;
         for (int n = 0; n < 8; n++)
         play_frame($urandom_range(64, 100), $urandom_range(64, 100), 1'(n / 2 % 2),
-                   $urandom_range(MIN_RANGE, MAX_RANGE), CONTENT_MIXED, COARSE_MIXED, n % 2 == 1,
+                   $urandom_range(MIN_RANGE, MAX_RANGE), CONTENT_MIXED, CENTRE_MIXED, n % 2 == 1,
                    (n % 4 == 1) ? 2 : 0, 1'b0);
       end
 
@@ -784,15 +785,15 @@ module tb_fine;
       end
 
       "budget_b8": begin
-        play_frame(256, 256, 1'b0, MAX_RANGE, CONTENT_MIXED, COARSE_MIXED, 1'b1, 0, 1'b0);
-        play_frame(256, 64, 1'b0, 9, CONTENT_MIXED, COARSE_MIXED, 1'b1, 0, 1'b0);
+        play_frame(256, 256, 1'b0, MAX_RANGE, CONTENT_MIXED, CENTRE_MIXED, 1'b1, 0, 1'b0);
+        play_frame(256, 64, 1'b0, 9, CONTENT_MIXED, CENTRE_MIXED, 1'b1, 0, 1'b0);
         wait_drained();
         measure_budget("fine_cycles_per_block_b8", BUDGET_B8);
       end
 
       "budget_b16": begin
-        play_frame(512, 256, 1'b1, MAX_RANGE, CONTENT_MIXED, COARSE_MIXED, 1'b1, 0, 1'b0);
-        play_frame(512, 64, 1'b1, 9, CONTENT_MIXED, COARSE_MIXED, 1'b1, 0, 1'b0);
+        play_frame(512, 256, 1'b1, MAX_RANGE, CONTENT_MIXED, CENTRE_MIXED, 1'b1, 0, 1'b0);
+        play_frame(512, 64, 1'b1, 9, CONTENT_MIXED, CENTRE_MIXED, 1'b1, 0, 1'b0);
         wait_drained();
         measure_budget("fine_cycles_per_block_b16", BUDGET_B16);
       end
@@ -828,8 +829,8 @@ module tb_fine;
     $display("blocks checked %0d, vectors compared %0d, failed[0] expected %0d", blocks_checked,
              vectors_checked, failed_blocks);
     $display(
-        "blocks sent with a failed window %0d, a clamped centre %0d, a window past the frame %0d",
-        window_hits, centre_clamped, border_blocks);
+        "blocks sent with a failed window %0d, a centre at the range %0d, a window past the frame %0d",
+        window_hits, centre_at_limit, border_blocks);
     $display("frames with a failed tile at a window edge %0d", edge_frames);
     if (test == "shift") begin
       $display("RESULT fine_shift_found %0d of %0d", shift_found, shift_blocks);

@@ -15,10 +15,10 @@ package tb_fine_pkg;
   localparam int CONTENT_SMOOTH = 3;  // exact sub-pixel shift of a smooth texture
   localparam int CONTENT_DIAGONAL = 4;  // stripes along x + y, moved along x
 
-  localparam int COARSE_MIXED = 0;
-  localparam int COARSE_EXTREME = 1;  // -C, 0 or C per component
-  localparam int COARSE_OUTWARD = 2;  // off the nearest border
-  localparam int COARSE_SHIFT = 3;  // nearest to the frame's shift
+  localparam int CENTRE_MIXED = 0;
+  localparam int CENTRE_EXTREME = 1;  // -R, 0 or R per component
+  localparam int CENTRE_OUTWARD = 2;  // off the nearest border
+  localparam int CENTRE_SHIFT = 3;  // full pixel nearest to the frame's shift
 
   function automatic int clamp(int value, int low, int high);
     if (value < low) return low;
@@ -95,7 +95,7 @@ package tb_fine_pkg;
     int strips;
     int tile_rows;
     bit failed_tile[];  // tile_row x strips + strip
-    vec_t coarse_of[];  // per block, in block order
+    vec_t centre_of[];  // full pixels per block, in block order
     bit sticky;
 
     function new(int ctx_index, ctx_t ctx);
@@ -280,8 +280,9 @@ package tb_fine_pkg;
       return sad;
     endfunction
 
-    function int centre(logic signed [VEC_W-1:0] coarse);
-      return clamp(4 * int'(coarse), -range, range);
+    // the search centre is taken as given, in full pixels
+    function int centre(logic signed [VEC_W-1:0] component);
+      return int'(component);
     endfunction
 
     // =========================================================================
@@ -298,10 +299,10 @@ package tb_fine_pkg;
       return vx < best_x;
     endfunction
 
-    function void search(int bx, int by, vec_t coarse, output int vx, output int vy,
+    function void search(int bx, int by, vec_t middle, output int vx, output int vy,
                          output int unsigned sad);
-      int          cx = centre(coarse.x);
-      int          cy = centre(coarse.y);
+      int          cx = centre(middle.x);
+      int          cy = centre(middle.y);
       int          limit = 4 * range;
       int unsigned best_sad = '1;
       int          best_x = 0;
@@ -352,22 +353,22 @@ package tb_fine_pkg;
 
     // samples from c - 3 - grow to c + B + 2 + grow per axis, clamped into
     // the frame
-    function void window(int bx, int by, vec_t coarse, int grow, output int x0, output int x1,
+    function void window(int bx, int by, vec_t middle, int grow, output int x0, output int x1,
                          output int y0, output int y1);
-      int left = bx * block + centre(coarse.x);
-      int top = by * block + centre(coarse.y);
+      int left = bx * block + centre(middle.x);
+      int top = by * block + centre(middle.y);
       x0 = clamp(left - FINE_MARGIN_LO - grow, 0, width - 1);
       x1 = clamp(left + block + FINE_MARGIN_HI + grow, 0, width - 1);
       y0 = clamp(top - FINE_MARGIN_LO - grow, 0, height - 1);
       y1 = clamp(top + block + FINE_MARGIN_HI + grow, 0, height - 1);
     endfunction
 
-    function bit window_failed(int bx, int by, vec_t coarse);
+    function bit window_failed(int bx, int by, vec_t middle);
       int x0;
       int x1;
       int y0;
       int y1;
-      window(bx, by, coarse, 0, x0, x1, y0, y1);
+      window(bx, by, middle, 0, x0, x1, y0, y1);
       for (int ty = y0 / TILE_LINES; ty <= y1 / TILE_LINES; ty++)
       for (int sx = x0 / STRIP_PIXELS; sx <= x1 / STRIP_PIXELS; sx++)
       if (failed_tile[ty*strips+sx]) return 1'b1;
@@ -383,7 +384,7 @@ package tb_fine_pkg;
         int x1;
         int y0;
         int y1;
-        window(index % blocks_x, index / blocks_x, coarse_of[index], grow, x0, x1, y0, y1);
+        window(index % blocks_x, index / blocks_x, centre_of[index], grow, x0, x1, y0, y1);
         if (x0 / STRIP_PIXELS <= sx && sx <= x1 / STRIP_PIXELS && y0 / TILE_LINES <= ty
             && ty <= y1 / TILE_LINES)
           return index;
@@ -429,9 +430,9 @@ package tb_fine_pkg;
         int          vx;
         int          vy;
         int unsigned sad;
-        window_hit = window_failed(bx, by, in.coarse);
+        window_hit = window_failed(bx, by, in.centre);
         sticky     = sticky | window_hit;
-        search(bx, by, in.coarse, vx, vy, sad);
+        search(bx, by, in.centre, vx, vy, sad);
         out.vec[0].x     = vec_comp_t'(vx);
         out.vec[0].y     = vec_comp_t'(vy);
         out.sad[0]       = SAD_W'(sad);
@@ -452,61 +453,60 @@ package tb_fine_pkg;
     // Coarse vectors
     // =========================================================================
 
-    function vec_t pick_coarse(int bx, int by, int mode);
-      vec_t coarse;
+    function vec_t pick_centre(int bx, int by, int mode);
+      vec_t middle;
       int   cx;
       int   cy;
-      int   limit = coarse_limit;
 
-      if (mode == COARSE_MIXED) begin
+      if (mode == CENTRE_MIXED) begin
         case ($urandom_range(
             0, 9
         ))
           0, 1, 2, 3, 4: mode = -1;
-          5, 6: mode = COARSE_SHIFT;
-          7, 8: mode = COARSE_EXTREME;
-          default: mode = COARSE_OUTWARD;
+          5, 6: mode = CENTRE_SHIFT;
+          7, 8: mode = CENTRE_EXTREME;
+          default: mode = CENTRE_OUTWARD;
         endcase
       end
 
       case (mode)
-        COARSE_EXTREME: begin
-          cx = limit * ($urandom_range(0, 2) - 1);
-          cy = limit * ($urandom_range(0, 2) - 1);
+        CENTRE_EXTREME: begin
+          cx = range * (int'($urandom_range(0, 2)) - 1);
+          cy = range * (int'($urandom_range(0, 2)) - 1);
         end
-        COARSE_OUTWARD: begin
-          cx = $urandom_range(0, 2 * limit) - limit;
-          cy = $urandom_range(0, 2 * limit) - limit;
-          if (bx == 0) cx = -limit;
-          if (bx == blocks_x - 1) cx = limit;
-          if (by == 0) cy = -limit;
-          if (by == blocks_y - 1) cy = limit;
+        CENTRE_OUTWARD: begin
+          cx = int'($urandom_range(0, 2 * range)) - range;
+          cy = int'($urandom_range(0, 2 * range)) - range;
+          if (bx == 0) cx = -range;
+          if (bx == blocks_x - 1) cx = range;
+          if (by == 0) cy = -range;
+          if (by == blocks_y - 1) cy = range;
         end
-        COARSE_SHIFT: begin
-          cx = clamp(floor_div(shift_x + 8, 16), -limit, limit);
-          cy = clamp(floor_div(shift_y + 8, 16), -limit, limit);
+        CENTRE_SHIFT: begin
+          cx = clamp(floor_div(shift_x + 2, 4), -range, range);
+          cy = clamp(floor_div(shift_y + 2, 4), -range, range);
         end
         default: begin
-          cx = $urandom_range(0, 2 * limit) - limit;
-          cy = $urandom_range(0, 2 * limit) - limit;
+          cx = int'($urandom_range(0, 2 * range)) - range;
+          cy = int'($urandom_range(0, 2 * range)) - range;
         end
       endcase
-      coarse.x = vec_comp_t'(cx);
-      coarse.y = vec_comp_t'(cy);
-      return coarse;
+      middle.x = vec_comp_t'(cx);
+      middle.y = vec_comp_t'(cy);
+      return middle;
     endfunction
 
-    function void pick_all_coarse(int mode);
-      coarse_of = new[blocks_x * blocks_y];
-      foreach (coarse_of[i]) coarse_of[i] = pick_coarse(i % blocks_x, i / blocks_x, mode);
+    function void pick_all_centres(int mode);
+      centre_of = new[blocks_x * blocks_y];
+      foreach (centre_of[i]) centre_of[i] = pick_centre(i % blocks_x, i / blocks_x, mode);
     endfunction
 
     // block and its whole search reach lie inside the frame
-    function bit interior(int bx, int by, vec_t coarse);
-      int x0 = bx * block + centre(coarse.x) - FINE_MARGIN_LO;
-      int x1 = bx * block + centre(coarse.x) + block + FINE_MARGIN_HI;
-      int y0 = by * block + centre(coarse.y) - FINE_MARGIN_LO;
-      int y1 = by * block + centre(coarse.y) + block + FINE_MARGIN_HI;
+    function bit interior(int bx, int by, vec_t middle);
+      int x0 = bx * block + centre(middle.x) - FINE_MARGIN_LO;
+      int x1 = bx * block + centre(middle.x) + block + FINE_MARGIN_HI;
+      int y0 = by * block + centre(middle.y) - FINE_MARGIN_LO;
+      int y1 = by * block + centre(middle.y) + block + FINE_MARGIN_HI;
       return x0 >= 0 && y0 >= 0 && x1 < width && y1 < height
           && (bx + 1) * block <= width && (by + 1) * block <= height;
     endfunction
