@@ -643,8 +643,8 @@ measured by the ``fine_budget_b8`` and ``fine_budget_b16`` tests of
 ======== ============== ==================
 Block    Cycles a block Limit (0.9 x B^2)
 ======== ============== ==================
-8 x 8    48.5           57.6
-16 x 16  154.8          230.4
+8 x 8    49.9           57.6
+16 x 16  162.6          230.4
 ======== ============== ==================
 
 With every candidate of the three rounds in range the search takes 41 + 2 x 7
