@@ -580,6 +580,13 @@ Stage Work
       signed toward the lower neighbour, or 0 where the rule fails
 ===== ===============================================================
 
+The SAD table asserts that every offset lies in -2 to 2 and equals the
+nearest integer to 2n / den (the smaller on a tie), worked out in integers
+from the five SADs it read, or zero where the rule fails, and that no SAD is
+written into the bank being read. The result stage asserts that the centre
+lies within plus or minus R and within 2 of four times the coarse vector
+unless clamped, and that the posted window starts at the centre less three.
+
 The table below gives the steady rate at RANGE 16, measured by the
 ``coarse_rate_b8`` and ``coarse_rate_b16`` tests of ``make test``.
 
