@@ -113,10 +113,14 @@ Median and blend                              ``median_*``, every top-level test
 Motion search to a quarter pixel              ``top_motion_accuracy_b16``, ``_b8``,
                                               ``model_accuracy``, ``fine_shift``
 Coarse search, penalty, current ring          ``coarse_*``
+Sub-sample offset, clamped fine-search        ``coarse_surface_*`` (constructed cost
+centre and its window post                    surfaces), ``coarse_random_*``,
+                                              ``top_motion_edge_s95``, ``_s96``
 Fine search rounds, ties, clamp, DEV          ``fine_*``
 Composition, field band, refinement           ``composer_*``
 Vectors off every border, partial blocks      ``top_motion_borders``
-Every search range from 4 to 16               ``top_motion_range``
+Every search range from 4 to 16               ``top_motion_range``, ``top_motion_edge_s95``,
+                                              ``_s96`` (motion at the edge of the range)
 Tile-cache conflicts between blocks           ``top_tput_opposite_*``, ``top_tput_rotation_*``
 Tile cache posts, handles, releases, reuse    ``cache_*`` (own model, DRAM stand-in with
                                               latency, stalls and errors)
@@ -138,6 +142,24 @@ Write data whole before its request           ``a_w_no_data_wait`` and the
                                               requesters' ``a_data_whole`` in every
                                               top-level test
 ============================================= =============================================
+
+The coarse testbench builds its surface tests from a current frame of
+constant level and a reference that adds a column term g(x) and a line term
+h(y), so the plain SAD of a candidate is four times the sum of the two terms
+over the support. The terms are chosen so that each designed block row or
+column has one given neighbourhood around its winner: a tie at 0.5 or 1.5
+(4n = den or 4n = 3 x den), a value just past either, a flat
+neighbourhood, a winner above its outer neighbour by less than the penalty,
+a winner at either edge of the coarse search, and an offset of 2 toward the
+edge of a range that is not a multiple of four. Each test counts the cases
+it reaches and fails when a case that its range and penalty allow is
+missing.
+
+``top_motion_edge_s95`` and ``_s96`` run every RANGE from 4 to 16 on a random
+small register set, four frames each, with steps between 4 x RANGE - 6 and
+4 x RANGE + 2 quarter pixels on one or both axes, so that coarse winners sit
+at the edge of the coarse search and centres are clamped. The output,
+vectors and statistics are compared with the model.
 
 5 Targets
 =========
@@ -296,17 +318,17 @@ The list below gives the tests that fail against the present build, and the
 weaknesses of the motion tests.
 
 1. On the accuracy content the model's own vectors put 340 of 350 counted
-   blocks (97.1%) within a quarter pixel at 16x16 blocks, and 1437 of 1542
-   (93.2%) at 8x8 blocks, which is below the target of 95% (``make test``,
+   blocks (97.1%) within a quarter pixel at 16x16 blocks, and 1450 of 1542
+   (94.0%) at 8x8 blocks, which is below the target of 95% (``make test``,
    ``top_motion_accuracy_b16`` and ``_b8``, printed on an ``INFO`` line). The
    block is compared with the model bit for bit, so ``top_motion_accuracy_b8``
    fails on its figure with a design that follows the specification, and it
-   is listed in ``dv/tests/known_issues.txt``. Of the 105 misses at 8x8, 98
-   have the true vector outside the fine search's reach around 4 x the coarse
-   vector and 7 are lost in the search rounds, so the coarse search on
-   decimated samples is their cause on this content. The target of the
-   specification's section 10 stands, and the search of section 8.2 does not
-   meet it at 8x8 on this content.
+   is listed in ``dv/tests/known_issues.txt``. Of the 92 misses at 8x8, 85 are
+   more than one pixel from the true vector and 7 lie within one pixel of
+   it. The sub-sample offset of the fine-search centre raised the 8x8 figure
+   from 1437 to 1450 blocks and left the 16x16 figure unchanged. The target
+   of the specification's section 10 stands, and the search of section 8.2
+   does not meet it at 8x8 on this content.
 2. ``speckle_motion.hex`` holds six frames, so only two frames with four
    references enter the speckle figure with motion.
 3. The motion-accuracy figure leaves out partial blocks and blocks whose true

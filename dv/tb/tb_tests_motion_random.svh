@@ -203,6 +203,48 @@ task automatic test_motion_random();
 endtask
 
 // ===========================================================================
+// Motion at the edge of every range
+// ===========================================================================
+
+// Every RANGE from 4 to 16 on a random small set, with steps from a pixel
+// and a half inside the range to half a pixel past it. Coarse winners then
+// sit at the edge of the coarse search and fine-search centres are clamped.
+// One component in four is drawn small instead.
+task automatic test_motion_edge();
+  int unsigned block16 = 2;
+
+  void'($value$plusargs("block16=%d", block16));
+  reset_block($urandom_range(2, 20));
+  random_memory();
+  for (int range = 4; range <= 16; range++) begin
+    vtnr_tb_cfg       set;
+    vtnr_motion_scene moving;
+    int               steps_x[$];
+    int               steps_y[$];
+    int unsigned      beats;
+
+    set = motion_random_set(range % 8, block16 < 2 ? block16 : range % 2, range, 0, 0, 0, 1);
+    moving = new(set.width, set.height, set.depth_bits());
+    for (int i = 0; i < 3; i++) begin
+      int edge_x = 4 * range + $urandom_range(0, 8) - 6;
+      int edge_y = 4 * range + $urandom_range(0, 8) - 6;
+      if ($urandom_range(0, 3) == 0) edge_x = $urandom_range(0, 8);
+      else if ($urandom_range(0, 3) == 0) edge_y = $urandom_range(0, 8);
+      steps_x.push_back($urandom_range(0, 1) ? edge_x : -edge_x);
+      steps_y.push_back($urandom_range(0, 1) ? edge_y : -edge_y);
+    end
+    moving.set_steps(steps_x, steps_y);
+    moving.speckle_percent = $urandom_range(0, 20);
+    vtnr_tb_log::info($sformatf("RANGE %0d, %0dx%0d, block %0d, steps x %p, y %p", range,
+                                set.width, set.height, set.block(), steps_x, steps_y));
+    commit_set(set);
+    cfg = set;
+    for (int f = 0; f < 4; f++) beats = send_frame(moving);
+    wait_queued_below(beats / 2);
+  end
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 
@@ -210,6 +252,7 @@ task automatic run_motion_random_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "motion_random": test_motion_random();
+    "motion_edge":   test_motion_edge();
     default:         known = 1'b0;
   endcase
 endtask
