@@ -229,6 +229,12 @@ module tb_top;
   // In-flight limit
   // ===========================================================================
 
+  // The input stage's own flag of a cycle held by the limit. The gate-level
+  // netlist does not keep it.
+`ifndef VTNR_GATE_LEVEL
+`define VTNR_LIMIT_SIGNAL u_dut.u_input.limit_stall
+`endif
+
   always @(posedge clk) begin
     if (rst_n === 1'b1 && perf != null) begin
       if (s_if.tvalid === 1'b1 && s_if.tready !== 1'b1) perf.input_refused();
