@@ -394,3 +394,16 @@ weaknesses of the motion tests.
    in part, and no test fails when they are missed: the long holds of the
    write channels, 32 reads and 16 writes outstanding, and the reads in
    flight at a size change and at a flush command.
+7. The edge figure of ``top_sp_edge`` (``make test``) holds at THRESHOLD 32
+   and GAIN 255, a growth of 0.62 pixel. At the filter's reset settings
+   (THRESHOLD 64, GAIN 16) the step widens by 1.81 pixels, and at
+   THRESHOLD 64 and GAIN 255 by 1.07, because the contrast across this step (about 93 levels against
+   a residual speckle of 10 to 13 levels) then gives an edge weight well
+   below 256 in many windows. The settings that meet the target depend on
+   the contrast of the edges and on the speckle, and software must choose
+   them. These figures are reported and not judged.
+8. The speckle and edge figures of the filter rest on one phantom each, of
+   80x64 and 72x66 pixels and six frames, and are measured at two settings
+   each. ``top_sp_boundary_*`` measures one frame size per block size, and
+   the wait of a frame whose ENABLE or WIDTH differs from the previous one
+   is checked only through the output pixels.
