@@ -568,9 +568,10 @@ compare of up to 23 bits in its path, to meet the 320 MHz clock.
 ===== ===============================================================
 Stage Work
 ===== ===============================================================
-1     Winner, span C and the bank of the finished search registered
-2     Five SADs read, and whether both neighbours of each axis lie in
-      plus or minus C
+1     Winner, span C and the bank of the finished search registered,
+      and the rows and columns to read decoded into one-hot selects
+2     Five SADs read through the one-hot selects, and whether both
+      neighbours of each axis lie in plus or minus C
 3     S- - S0 and S+ - S0 per axis
 4     den as their sum, n as the magnitude of their difference, and the
       rule of the specification (neighbours inside, S0 no greater than
@@ -582,10 +583,11 @@ Stage Work
 
 The SAD table asserts that every offset lies in -2 to 2 and equals the
 nearest integer to 2n / den (the smaller on a tie), worked out in integers
-from the five SADs it read, or zero where the rule fails, and that no SAD is
-written into the bank being read. The result stage asserts that the centre
-lies within plus or minus R and within 2 of four times the coarse vector
-unless clamped, and that the posted window starts at the centre less three.
+from the five SADs it read, or zero where the rule fails, that no SAD is
+written into the bank being read, and that the read selects are one-hot and
+read the winner's own SAD. The result stage asserts that the centre lies
+within plus or minus R and within 2 of four times the coarse vector unless
+clamped, and that the posted window starts at the centre less three.
 
 The table below gives the steady rate at RANGE 16, measured by the
 ``coarse_rate_b8`` and ``coarse_rate_b16`` tests of ``make test``.

@@ -45,19 +45,15 @@ module vtnr_coarse_surface
   typedef logic signed [SUBSAMPLE_W-1:0] offset_t;
   typedef plain_t [GRID-1:0][GRID-1:0] grid_t;  // [row][column]
 
-  // A neighbour past the grid reads zero. It lies outside the search as
-  // well, so its value is never used.
-  function automatic plain_t pick(input grid_t grid, input near_t x, input near_t y);
-    plain_t value;
-    value = '0;
-    for (int row = 0; row < GRID; row++) begin
-      for (int column = 0; column < GRID; column++) begin
-        if ((y == near_t'(row - int'(MAX_COARSE))) && (x == near_t'(column - int'(MAX_COARSE)))) begin
-          value = grid[row][column];
-        end
-      end
+  // One-hot select of the table entry at signed position p. A neighbour
+  // past the grid selects nothing and reads zero. It lies outside the
+  // search as well, so its value is never used.
+  function automatic logic [GRID-1:0] hot(input near_t p);
+    logic [GRID-1:0] select;
+    for (int index = 0; index < GRID; index++) begin
+      select[index] = (p == near_t'(index - int'(MAX_COARSE)));
     end
-    return value;
+    return select;
   endfunction
 
   // ===========================================================================
@@ -104,7 +100,7 @@ module vtnr_coarse_surface
   end
 
   // ===========================================================================
-  // Stage 1: winner and bank
+  // Stage 1: winner, bank and decoded read selects
   // ===========================================================================
 
   logic  read_bank_r;
@@ -121,9 +117,69 @@ module vtnr_coarse_surface
     end
   end
 
+  // The table read is decoded here into one-hot selects, with a copy of the
+  // winner row select per column and of the winner column select per bank
+  // row, so the winner position stays off the wide read of stage 2. The
+  // selects load every cycle to keep i_start off some 400 enables, because
+  // stage 2 uses them only in the cycle after i_start.
+  logic [     1:0][GRID-1:0][GRID-1:0] row_hot_r;  // [bank][row] copy per column
+  logic [     1:0][GRID-1:0][GRID-1:0] column_hot_r;  // [bank][row] copy of columns
+  logic [GRID-1:0]                     centre_column_hot_r;
+  logic [GRID-1:0]                     minus_column_hot_r;
+  logic [GRID-1:0]                     plus_column_hot_r;
+  logic [     1:0][GRID-1:0]           minus_row_hot_r;  // [bank][row]
+  logic [     1:0][GRID-1:0]           plus_row_hot_r;  // [bank][row]
+
+  always_ff @(posedge i_clk) begin
+    logic [GRID-1:0] row;
+    logic [GRID-1:0] column;
+    logic [GRID-1:0] minus_row;
+    logic [GRID-1:0] plus_row;
+    row       = hot(near_t'(i_best_y));
+    column    = hot(near_t'(i_best_x));
+    minus_row = hot(near_t'(i_best_y) - near_t'(1));
+    plus_row  = hot(near_t'(i_best_y) + near_t'(1));
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < GRID; index++) begin
+        row_hot_r[bank][index]       <= {GRID{row[index] && (write_bank_r == 1'(bank))}};
+        column_hot_r[bank][index]    <= column;
+        minus_row_hot_r[bank][index] <= minus_row[index] && (write_bank_r == 1'(bank));
+        plus_row_hot_r[bank][index]  <= plus_row[index] && (write_bank_r == 1'(bank));
+      end
+    end
+    centre_column_hot_r <= column;
+    minus_column_hot_r  <= hot(near_t'(i_best_x) - near_t'(1));
+    plus_column_hot_r   <= hot(near_t'(i_best_x) + near_t'(1));
+  end
+
   // ===========================================================================
   // Stage 2: winner and neighbour SADs
   // ===========================================================================
+
+  // winner row and winner column of the read bank
+  plain_t [GRID-1:0]           winner_row;
+  plain_t [     1:0][GRID-1:0] winner_column;
+
+  always_comb begin
+    for (int column = 0; column < GRID; column++) begin
+      winner_row[column] = '0;
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int row = 0; row < GRID; row++) begin
+          winner_row[column] |= sad_table_r[bank][row][column] &
+                                {PLAIN_W{row_hot_r[bank][row][column]}};
+        end
+      end
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int row = 0; row < GRID; row++) begin
+        winner_column[bank][row] = '0;
+        for (int column = 0; column < GRID; column++) begin
+          winner_column[bank][row] |= sad_table_r[bank][row][column] &
+                                      {PLAIN_W{column_hot_r[bank][row][column]}};
+        end
+      end
+    end
+  end
 
   // per axis, index 0 for x and 1 for y
   plain_t       centre_s2_r;
@@ -132,17 +188,38 @@ module vtnr_coarse_surface
   logic   [1:0] inside_s2_r;
 
   always_ff @(posedge i_clk) begin
-    near_t x;
-    near_t y;
-    near_t limit;
-    x     = near_t'(best_x_r);
-    y     = near_t'(best_y_r);
-    limit = near_t'(steps_r);
-    centre_s2_r <= pick(sad_table_r[read_bank_r], x, y);
-    minus_s2_r[0] <= pick(sad_table_r[read_bank_r], x - near_t'(1), y);
-    plus_s2_r[0] <= pick(sad_table_r[read_bank_r], x + near_t'(1), y);
-    minus_s2_r[1] <= pick(sad_table_r[read_bank_r], x, y - near_t'(1));
-    plus_s2_r[1] <= pick(sad_table_r[read_bank_r], x, y + near_t'(1));
+    near_t  x;
+    near_t  y;
+    near_t  limit;
+    plain_t centre;
+    plain_t minus_x;
+    plain_t plus_x;
+    plain_t minus_y;
+    plain_t plus_y;
+    x       = near_t'(best_x_r);
+    y       = near_t'(best_y_r);
+    limit   = near_t'(steps_r);
+    centre  = '0;
+    minus_x = '0;
+    plus_x  = '0;
+    minus_y = '0;
+    plus_y  = '0;
+    for (int column = 0; column < GRID; column++) begin
+      centre |= winner_row[column] & {PLAIN_W{centre_column_hot_r[column]}};
+      minus_x |= winner_row[column] & {PLAIN_W{minus_column_hot_r[column]}};
+      plus_x |= winner_row[column] & {PLAIN_W{plus_column_hot_r[column]}};
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int row = 0; row < GRID; row++) begin
+        minus_y |= winner_column[bank][row] & {PLAIN_W{minus_row_hot_r[bank][row]}};
+        plus_y |= winner_column[bank][row] & {PLAIN_W{plus_row_hot_r[bank][row]}};
+      end
+    end
+    centre_s2_r    <= centre;
+    minus_s2_r[0]  <= minus_x;
+    plus_s2_r[0]   <= plus_x;
+    minus_s2_r[1]  <= minus_y;
+    plus_s2_r[1]   <= plus_y;
     inside_s2_r[0] <= (x > -limit) && (x < limit);
     inside_s2_r[1] <= (y > -limit) && (y < limit);
   end
@@ -293,6 +370,26 @@ module vtnr_coarse_surface
     end
   end
 
+  // winner read against the binary position
+  logic   selects_one_hot;
+  plain_t centre_expected_r;
+
+  always_comb begin
+    logic [1:0][GRID-1:0] winner_rows;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int row = 0; row < GRID; row++) begin
+        winner_rows[bank][row] = row_hot_r[bank][row][0];
+      end
+    end
+    selects_one_hot = $onehot(winner_rows) && (winner_rows[!read_bank_r] == '0) &&
+        $onehot(centre_column_hot_r) && $onehot(column_hot_r[read_bank_r][0]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    centre_expected_r <= sad_table_r[read_bank_r][INDEX_W'(best_y_r + step_t'(MAX_COARSE))]
+                                    [INDEX_W'(best_x_r + step_t'(MAX_COARSE))];
+  end
+
   a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> (o_offset_x >= -offset_t'(2)) && (o_offset_x <= offset_t'(2)) &&
@@ -310,6 +407,11 @@ module vtnr_coarse_surface
     valid_r[0] && (i_sad_valid != '0) |-> write_bank_r != read_bank_r);
   a_start_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !i_search_start);
+  a_select_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> selects_one_hot);
+  a_centre_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[1] |-> centre_s2_r == centre_expected_r);
   a_one_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> valid_r == '0);
 `endif
