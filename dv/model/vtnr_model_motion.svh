@@ -189,6 +189,10 @@
   protected int above_v1_x[int];
   protected int above_v1_y[int];
 
+  // corner cases of the search reached so far, for tests to judge their reach
+  int unsigned coarse_at_edge = 0;
+  int unsigned centre_clamped = 0;
+
   protected function void second_centre(vtnr_model_frame f, geom_t g, int bx, int by, int round_x,
                                         int round_y, int centre_x, int centre_y,
                                         ref longint unsigned best_cost, ref int best_x,
@@ -338,6 +342,9 @@
     // fine round 1, full pixels around the clamped centre
     centre_x = clamp(4 * coarse_x + offset_x, -range, range);
     centre_y = clamp(4 * coarse_y + offset_y, -range, range);
+    if (abs_of(coarse_x) == span || abs_of(coarse_y) == span) coarse_at_edge++;
+    if (centre_x != 4 * coarse_x + offset_x || centre_y != 4 * coarse_y + offset_y)
+      centre_clamped++;
     fine_x   = centre_x;
     fine_y   = centre_y;
     area = clamped_rect(bx * block + centre_x - 3, bx * block + centre_x + block + 2,

@@ -242,6 +242,13 @@ task automatic test_motion_edge();
     for (int f = 0; f < 4; f++) beats = send_frame(moving);
     wait_queued_below(beats / 2);
   end
+
+  // the model's counts show that the steps reached the cases of the test
+  wait_quiet();
+  $display("RESULT motion_edge %0d blocks with a coarse winner at the edge, %0d clamped centres",
+           model.coarse_at_edge, model.centre_clamped);
+  if (model.coarse_at_edge == 0 || model.centre_clamped == 0)
+    vtnr_tb_log::error("no coarse winner at the edge or no clamped centre was reached");
 endtask
 
 // ===========================================================================
