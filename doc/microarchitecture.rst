@@ -580,6 +580,13 @@ Stage Work
       signed toward the lower neighbour, or 0 where the rule fails
 ===== ===============================================================
 
+The SAD table asserts that every offset lies in -2 to 2 and equals the
+nearest integer to 2n / den (the smaller on a tie), worked out in integers
+from the five SADs it read, or zero where the rule fails, and that no SAD is
+written into the bank being read. The result stage asserts that the centre
+lies within plus or minus R and within 2 of four times the coarse vector
+unless clamped, and that the posted window starts at the centre less three.
+
 The table below gives the steady rate at RANGE 16, measured by the
 ``coarse_rate_b8`` and ``coarse_rate_b16`` tests of ``make test``.
 
@@ -643,8 +650,8 @@ measured by the ``fine_budget_b8`` and ``fine_budget_b16`` tests of
 ======== ============== ==================
 Block    Cycles a block Limit (0.9 x B^2)
 ======== ============== ==================
-8 x 8    48.5           57.6
-16 x 16  154.8          230.4
+8 x 8    49.9           57.6
+16 x 16  162.6          230.4
 ======== ============== ==================
 
 With every candidate of the three rounds in range the search takes 41 + 2 x 7
