@@ -324,7 +324,8 @@ weaknesses of the motion tests.
    block is compared with the model bit for bit, so ``top_motion_accuracy_b8``
    fails on its figure with a design that follows the specification, and it
    is listed in ``dv/tests/known_issues.txt``. Of the 92 misses at 8x8, 85 are
-   more than one pixel from the true vector and 7 lie within one pixel of
+   more than one pixel from the true vector, where the coarse search on
+   decimated samples settled in a wrong basin, and 7 lie within one pixel of
    it. The sub-sample offset of the fine-search centre raised the 8x8 figure
    from 1437 to 1450 blocks and left the 16x16 figure unchanged. The target
    of the specification's section 10 stands, and the search of section 8.2

@@ -20,7 +20,6 @@ module tb_model_accuracy;
   logic        clk = 1'b0;
   int unsigned cycles = 0;
   int unsigned seed = 1;
-  int unsigned variant = 0;
   real         noise_sigma = 2.0;
   int unsigned errors = 0;
 
@@ -156,7 +155,6 @@ module tb_model_accuracy;
     cfg.hist_depth   = 2;
     foreach (cfg.slot_base[s]) cfg.slot_base[s] = 64'h1_0000_0000 + 64'h10_0000 * s;
     model.estimators_present = 1'b1;
-    model.search_variant     = variant;
     model.write_live(cfg);
     model.write_commit();
     model.write_enable(1'b1);
@@ -242,7 +240,6 @@ module tb_model_accuracy;
     real    share;
 
     void'($value$plusargs("seed=%d", seed));
-    void'($value$plusargs("variant=%d", variant));
     void'($value$plusargs("noise=%f", noise_sigma));
     process::self().srandom(seed);
 
@@ -268,8 +265,8 @@ module tb_model_accuracy;
         $display("%s: %0d blocks left out by the shift, %0d below the texture threshold", name,
                  t.outside, t.untextured);
         share = 100.0 * t.hits / (t.total > 0 ? t.total : 1);
-        $display("RESULT motion_accuracy_%s %.1f%% (%0d of %0d textured blocks, variant %0d)",
-                 name, share, t.hits, t.total, variant);
+        $display("RESULT motion_accuracy_%s %.1f%% (%0d of %0d textured blocks)", name, share,
+                 t.hits, t.total);
         if (t.total < 1000) begin
           errors++;
           $display("ERROR %s: only %0d textured blocks measured", name, t.total);

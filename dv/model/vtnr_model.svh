@@ -15,10 +15,6 @@ class vtnr_model;
   bit          slot_poison_sets_read_err = 1'b0;
   int unsigned max_width                 = 4096;
   int unsigned max_height                = 4096;
-  // Search changes under study, off by default: bit 0 a 6 x 6 coarse support,
-  // bit 1 a second round-1 centre at the left block's v1, bit 2 a local
-  // exhaustive quarter-pixel search. Any value but 0 departs from the spec.
-  int unsigned search_variant            = 0;
 
   // beats pushed that the block must not have accepted
   int unsigned unexpected_beats;
@@ -146,10 +142,6 @@ class vtnr_model;
   protected int              window_x0;
   protected int              window_y0;
   protected int              window_side;
-
-  // final vectors of the block to the left, zero at the start of a row
-  protected int              left_vec_x        [ NUM_REFS];
-  protected int              left_vec_y        [ NUM_REFS];
 
   // v1 of the nearest block to the left in the row whose v1 was not lost
   protected bit              row_v1_valid;
@@ -888,10 +880,6 @@ class vtnr_model;
     for (int by = 0; by < int'(g.blocks_y); by++) begin
       left_x = 0;
       left_y = 0;
-      foreach (left_vec_x[k]) begin
-        left_vec_x[k] = 0;
-        left_vec_y[k] = 0;
-      end
       row_v1_valid = 1'b0;
       row_v1_x     = 0;
       row_v1_y     = 0;
@@ -935,8 +923,6 @@ class vtnr_model;
           f.v1_lost[b]     = v1_lost;
           left_x = coarse_x;
           left_y = coarse_y;
-          left_vec_x = vec_x;
-          left_vec_y = vec_y;
           for (int k = 0; k < NUM_REFS; k++) sad_ok[k] = k < int'(f.num_refs);
         end
 

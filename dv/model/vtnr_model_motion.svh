@@ -185,40 +185,9 @@
   // Block estimate
   // ===========================================================================
 
-  // final v1 of each block of the previous block row, for a study variant
-  protected int above_v1_x[int];
-  protected int above_v1_y[int];
-
   // corner cases of the search reached so far, for tests to judge their reach
   int unsigned coarse_at_edge = 0;
   int unsigned centre_clamped = 0;
-
-  protected function void second_centre(vtnr_model_frame f, geom_t g, int bx, int by, int round_x,
-                                        int round_y, int centre_x, int centre_y,
-                                        ref longint unsigned best_cost, ref int best_x,
-                                        ref int best_y);
-    int              range = int'(f.cfg.search_range);
-    int              vx;
-    int              vy;
-    longint unsigned cost;
-
-    round_x = clamp(round_x, -range, range);
-    round_y = clamp(round_y, -range, range);
-    for (int dy = -1; dy <= 1; dy++) begin
-      for (int dx = -1; dx <= 1; dx++) begin
-        if (abs_of(round_x + dx) > range || abs_of(round_y + dy) > range) continue;
-        if (abs_of(round_x + dx - centre_x) <= 2 && abs_of(round_y + dy - centre_y) <= 2) continue;
-        vx   = 4 * (round_x + dx);
-        vy   = 4 * (round_y + dy);
-        cost = match(0, f, g, bx, by, vx, vy);
-        if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
-          best_cost = cost;
-          best_x    = vx;
-          best_y    = vy;
-        end
-      end
-    end
-  endfunction
 
   protected function void estimate_block(vtnr_model_frame f, geom_t g, int bx, int by, int left_x,
                                          int left_y, ref int vec_x[NUM_REFS],
@@ -232,17 +201,13 @@
     int              span = (range + 3) / 4;
     int              dec_w = int'(g.dec_width);
     int              dec_h = int'(g.dec_height);
-    int              support = search_variant[0] ? 6 : 4;
-    int              sx                               [6];
-    int              sy                               [6];
+    int              sx                               [4];
+    int              sy                               [4];
     int unsigned     dc;
     int unsigned     dr;
     longint unsigned cost;
     longint unsigned best_cost;
     longint unsigned plain                            [9][9];
-    longint unsigned second_cost;
-    int              second_x;
-    int              second_y;
     int              best_x;
     int              best_y;
     int              offset_x;
@@ -275,26 +240,14 @@
       sy[i] = clamp(f.cfg.block16 ? 4 * by + i : 2 * by - 2 + i, 0, dec_h - 1);
     end
 
-    // Study only: one more column each side and two more lines above, which
-    // are the decimated lines already written when the block starts.
-    if (support == 6) begin
-      for (int i = 0; i < 6; i++) begin
-        sx[i] = clamp(f.cfg.block16 ? 4 * bx - 1 + i : 2 * bx - 2 + i, 0, dec_w - 1);
-        sy[i] = clamp(f.cfg.block16 ? 4 * by - 2 + i : 2 * by - 4 + i, 0, dec_h - 1);
-      end
-    end
-
-    best_cost   = '1;
-    best_x      = 0;
-    best_y      = 0;
-    second_cost = '1;
-    second_x    = 0;
-    second_y    = 0;
+    best_cost = '1;
+    best_x    = 0;
+    best_y    = 0;
     for (int cy = -span; cy <= span; cy++) begin
       for (int cx = -span; cx <= span; cx++) begin
         cost = 0;
-        for (int j = 0; j < support; j++) begin
-          for (int i = 0; i < support; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          for (int i = 0; i < 4; i++) begin
             dc = f.dec[sy[j]*dec_w+sx[i]];
             dr = ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)];
             cost += dc > dr ? dc - dr : dr - dc;
@@ -303,16 +256,9 @@
         plain[cy+span][cx+span] = cost;
         cost += longint'(f.cfg.penalty) * (abs_of(cx - left_x) + abs_of(cy - left_y));
         if (better(cost, cx, cy, best_cost, best_x, best_y)) begin
-          second_cost = best_cost;
-          second_x    = best_x;
-          second_y    = best_y;
-          best_cost   = cost;
-          best_x      = cx;
-          best_y      = cy;
-        end else if (better(cost, cx, cy, second_cost, second_x, second_y)) begin
-          second_cost = cost;
-          second_x    = cx;
-          second_y    = cy;
+          best_cost = cost;
+          best_x    = cx;
+          best_y    = cy;
         end
       end
     end
@@ -331,7 +277,7 @@
 
     // decimated band, whole lines
     band_first = clamp(sy[0] - span, 0, dec_h - 1);
-    band_last  = clamp(sy[support-1] + span, 0, dec_h - 1);
+    band_last  = clamp(sy[3] + span, 0, dec_h - 1);
     coarse_lost = 1'b0;
     for (int yd = band_first; yd <= band_last; yd++) begin
       cause = dec_line_failure(ref1, g, yd);
@@ -369,21 +315,6 @@
       end
     end
 
-    // Study only: a second round-1 centre, its 3 x 3 full pixels outside
-    // the first 5 x 5. Bit 1 takes the left block's final v1, bit 3 the
-    // coarse runner-up and bit 4 the final v1 of the block above, the vectors
-    // rounded to full pixels. Their reads are not charged, so they are
-    // measured without read errors.
-    if (search_variant[1] && bx > 0)
-      second_centre(f, g, bx, by, (left_vec_x[0] + 2) >>> 2, (left_vec_y[0] + 2) >>> 2, centre_x,
-                    centre_y, best_cost, best_x, best_y);
-    if (search_variant[3])
-      second_centre(f, g, bx, by, 4 * second_x, 4 * second_y, centre_x, centre_y, best_cost,
-                    best_x, best_y);
-    if (search_variant[4] && by > 0)
-      second_centre(f, g, bx, by, (above_v1_x[bx] + 2) >>> 2, (above_v1_y[bx] + 2) >>> 2,
-                    centre_x, centre_y, best_cost, best_x, best_y);
-
     // fine rounds 2 and 3, half then quarter pixels
     for (int step = 2; step >= 1; step--) begin
       round_x = best_x;
@@ -403,31 +334,9 @@
       end
     end
 
-    // Study only, not a budget-keeping change: every quarter pixel within
-    // 6 quarter pixels of the winner, to separate the greedy rounds from the
-    // limits of the SAD itself.
-    if (search_variant[2]) begin
-      round_x = best_x;
-      round_y = best_y;
-      for (int j = -6; j <= 6; j++) begin
-        for (int i = -6; i <= 6; i++) begin
-          vx = round_x + i;
-          vy = round_y + j;
-          if (abs_of(vx) > limit || abs_of(vy) > limit) continue;
-          cost = match(0, f, g, bx, by, vx, vy);
-          if (better(cost, vx, vy, best_cost, best_x, best_y)) begin
-            best_cost = cost;
-            best_x    = vx;
-            best_y    = vy;
-          end
-        end
-      end
-    end
     vec_x[0] = best_x;
     vec_y[0] = best_y;
     sad[0]   = int'(best_cost);
-    above_v1_x[bx] = best_x;
-    above_v1_y[bx] = best_y;
 
     // the warp source of reference 1, charged before the composer's windows
     area.x0 = bx * block;
