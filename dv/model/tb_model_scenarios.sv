@@ -610,7 +610,7 @@ module tb_model_scenarios;
   //   run 0: tile strip 2, lines 24 to 31, the windows of blocks 6 and 7,
   //          whose substitute is block 5's v1,
   //   run 1: tile strip 0, lines 24 to 31, blocks 4 and 5 at the start of
-  //          row 1, whose substitute is 16 x their coarse vector,
+  //          row 1, whose substitute is 4 x their fine-search centre,
   //   run 2: decimated line 11, the band of rows 1 to 3, whose substitute is
   //          zero, so reference 2 is predicted from frame 1's own vector.
   task automatic lost_v1();
@@ -655,8 +655,8 @@ module tb_model_scenarios;
             base_y = f.v1_y[5];
           end
           1: begin
-            base_x = 16 * f.coarse_x[blk];
-            base_y = 16 * f.coarse_y[blk];
+            base_x = 4 * f.centre_x[blk];
+            base_y = 4 * f.centre_y[blk];
           end
           default: begin
             base_x = 0;

@@ -954,6 +954,8 @@ class vtnr_model;
     f.v1_y        = new[blocks];
     f.coarse_x    = new[blocks];
     f.coarse_y    = new[blocks];
+    f.centre_x    = new[blocks];
+    f.centre_y    = new[blocks];
     f.coarse_lost = new[blocks];
     f.v1_lost     = new[blocks];
     f.read_failed = '0;

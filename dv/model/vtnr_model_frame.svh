@@ -43,6 +43,8 @@ class vtnr_model_frame;
   int                      v1_y            [ ];
   int                      coarse_x        [ ];
   int                      coarse_y        [ ];
+  int                      centre_x        [ ];  // fine-search centre, full pixels
+  int                      centre_y        [ ];
   bit                      coarse_lost     [ ];
   bit                      v1_lost         [ ];
 

@@ -196,6 +196,8 @@
                                          output bit coarse_lost, output bit v1_lost);
     vtnr_model_frame ref1 = cur_refs[0];
     int              block = int'(g.block);
+    int              blocks_x = int'(g.blocks_x);
+    int              block_index;
     int              range = int'(f.cfg.search_range);
     int              limit = 4 * range;
     int              span = (range + 3) / 4;
@@ -288,6 +290,9 @@
     // fine round 1, full pixels around the clamped centre
     centre_x = clamp(4 * coarse_x + offset_x, -range, range);
     centre_y = clamp(4 * coarse_y + offset_y, -range, range);
+    block_index = by * blocks_x + bx;
+    f.centre_x[block_index] = centre_x;
+    f.centre_y[block_index] = centre_y;
     if (abs_of(coarse_x) == span || abs_of(coarse_y) == span) coarse_at_edge++;
     if (centre_x != 4 * coarse_x + offset_x || centre_y != 4 * coarse_y + offset_y)
       centre_clamped++;
