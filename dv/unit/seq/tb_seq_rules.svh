@@ -44,7 +44,7 @@ function automatic layout_t layout_of(cfg_t cfg);
   layout.dec_pages      = ceil_div(longint'(layout.dec_height) * layout.dec_stride * 32, 4096);
   layout.field_pages    = ceil_div(longint'(layout.blocks_x) * layout.blocks_y * 16, 4096);
   layout.slot_pages     = layout.frame_pages + layout.dec_pages + layout.field_pages;
-  layout.inflight_limit = 15 * longint'(layout.block) * width / 8 + 2048;
+  layout.inflight_limit = 2 * longint'(layout.block) * width + 4096;
   return layout;
 endfunction
 
