@@ -161,11 +161,14 @@ task automatic test_spatial_patterns(pattern_e kind);
   high = (depth == 16) ? 45000 : 180;
   spatial_extremes(high - low, full, strength, threshold, gain);
 
-  // the one-pixel line of 10,000 and 45,000 at THRESHOLD 2,000
+  // the one-pixel line of 10,000 and 45,000 at THRESHOLD 2,000, dark and
+  // then bright
   if (depth == 16) begin
-    strength.push_back(256);
-    threshold.push_back(2000);
-    gain.push_back(16);
+    repeat (2) begin
+      strength.push_back(256);
+      threshold.push_back(2000);
+      gain.push_back(16);
+    end
   end
 
   foreach (angles[a]) begin
