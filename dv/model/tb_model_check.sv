@@ -430,7 +430,7 @@ module tb_model_check;
     end else if (spatial_runs == "edge") begin
       run_clean("spatial_edge", spatial_cfg(1'b1, threshold, 64));
       run_clean("spatial_edge_gain0", spatial_cfg(1'b1, threshold, 0));
-      run_clean("spatial_edge_reset", spatial_cfg(1'b1, 64, 16));
+      run_clean("spatial_edge_reset", spatial_cfg(1'b1, 32, 64));
     end
 
     if (errors == 0) $display("TEST PASSED");

@@ -16,8 +16,8 @@ class vtnr_model_cfg;
   int unsigned     weight           = 256;
   bit              sp_enable        = 1'b0;
   int unsigned     sp_strength      = 256;
-  int unsigned     sp_threshold     = 64;
-  int unsigned     sp_gain          = 16;
+  int unsigned     sp_threshold     = 32;
+  int unsigned     sp_gain          = 64;
   longint unsigned slot_base   [6];
 
   function vtnr_model_cfg copy();

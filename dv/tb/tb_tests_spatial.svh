@@ -547,7 +547,7 @@ task automatic test_spatial_speckle();
     set.excl_mult    = 48;
     set.cut_fraction = 128;
     set.penalty      = 0;
-    if (pass < 2) spatial_settings(set, 1'b1, 256, 64, 16);
+    if (pass < 2) spatial_settings(set, 1'b1, 256, 32, 64);
     else spatial_settings(set, 1'b1, 256, 32 << (depth - 8), 255);
     spatial_figure_settings(set, set.sp_strength, set.sp_threshold, set.sp_gain);
     sets.push_back(set);
@@ -665,8 +665,8 @@ task automatic test_spatial_edge();
   // reported. The thresholds are given for 8 bits and scaled to the depth.
   for (int pass = 0; pass < 4; pass++) begin
     vtnr_tb_cfg  set = spatial_set(width, height, 0, 1'b1, pass);
-    int unsigned threshold[4] = '{32, 32, 64, 64};
-    int unsigned gain[4] = '{255, 0, 16, 255};
+    int unsigned threshold[4] = '{32, 32, 32, 64};
+    int unsigned gain[4] = '{255, 0, 64, 255};
     set.depth_code   = (depth == 8) ? 0 : (depth == 10) ? 1 : (depth == 12) ? 2 : 3;
     set.excl_mult    = 48;
     set.cut_fraction = 128;

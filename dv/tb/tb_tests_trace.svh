@@ -57,10 +57,10 @@ task automatic test_trace_apb_strobes();
   apb.write(REG_SPATIAL, 32'h0080_0000, 4'b0100);
   apb.check(REG_SPATIAL, 32'h0180_0001, 32'hFFFF_FFFF, "SPATIAL after bytes 0 and 2");
   apb.write(REG_SPATIAL_EDGE, 32'hFFFF_FFFF, 4'b1000);
-  apb.check(REG_SPATIAL_EDGE, 32'h0010_0040, 32'hFFFF_FFFF, "SPATIAL_EDGE after byte 3");
+  apb.check(REG_SPATIAL_EDGE, 32'h0040_0020, 32'hFFFF_FFFF, "SPATIAL_EDGE after byte 3");
   apb.write(REG_SPATIAL_EDGE, 32'h00AB_CDEF, 4'b0110);
-  apb.check(REG_SPATIAL_EDGE, 32'h00AB_CD40, 32'hFFFF_FFFF, "SPATIAL_EDGE after bytes 1 and 2");
-  apb.write(REG_SPATIAL_EDGE | 12'h2, 32'h0010_0040);
+  apb.check(REG_SPATIAL_EDGE, 32'h00AB_CD20, 32'hFFFF_FFFF, "SPATIAL_EDGE after bytes 1 and 2");
+  apb.write(REG_SPATIAL_EDGE | 12'h2, 32'h0040_0020);
   apb.write(REG_SPATIAL | 12'h1, 32'h0100_0000);
   apb.check(REG_SPATIAL, 32'h0100_0000, 32'hFFFF_FFFF, "SPATIAL written at offset 0x031");
 

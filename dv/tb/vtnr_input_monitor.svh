@@ -43,7 +43,7 @@ class vtnr_input_monitor;
     filter_reg       = 32'h0000_8030;
     blend_reg        = 32'h0000_0100;
     spatial_reg      = 32'h0100_0000;
-    spatial_edge_reg = 32'h0010_0040;
+    spatial_edge_reg = 32'h0040_0020;
     irq_enable       = '0;
     enable           = 1'b0;
     frames_begun     = 0;

@@ -66,22 +66,25 @@ class vtnr_tb_cfg;
   rand int unsigned   weight;
   rand int unsigned   slot_gap       [NUM_SLOTS];
   rand int unsigned   area_offset;
-  rand bit            sp_enable                   = 1'b0;
-  rand int unsigned   sp_strength                 = 256;
-  rand int unsigned   sp_threshold                = 64;
-  rand int unsigned   sp_gain                     = 16;
 
   // Weighted choices are made through uniform picks rather than dist, so that
   // an inline constraint on the chosen field can still be met.
   rand int unsigned   size_pick;
   rand int unsigned   weight_pick;
-  rand int unsigned   strength_pick;
-  rand int unsigned   threshold_pick;
-  rand int unsigned   gain_pick;
 
   // Spatial filter of every set drawn: off, on, or drawn with the rest. Tests
   // that measure release 1.0 figures keep it off.
   static int unsigned spatial_mode                = SPATIAL_OFF;
+
+  // The filter settings are drawn after the rest of the set from a generator
+  // of their own, so a set with the filter off, and the frames drawn after
+  // it, are those of release 1.0 for the same seed.
+  bit                 sp_enable                   = 1'b0;
+  int unsigned        sp_strength                 = 256;
+  int unsigned        sp_threshold                = 32;
+  int unsigned        sp_gain                     = 64;
+  static int          spatial_seed                = 0;
+  static bit          spatial_seeded              = 1'b0;
 
   // Each set of bases is placed in its own 64 GB area of the address space,
   // so frames written under an earlier set are never overwritten by a later one.
@@ -126,28 +129,6 @@ class vtnr_tb_cfg;
     (weight_pick inside {[1 : 3]}) == (weight == 256);
   }
 
-  // Thresholds are drawn mostly within the sample range of the depth, where
-  // the edge weight takes values between its ends.
-  constraint c_spatial {
-    (spatial_mode == SPATIAL_OFF) -> sp_enable == 1'b0;
-    (spatial_mode == SPATIAL_ON) -> sp_enable == 1'b1;
-    sp_strength inside {[0 : 256]};
-    sp_threshold inside {[0 : 65535]};
-    sp_gain inside {[0 : 255]};
-    strength_pick inside {[0 : 7]};
-    (strength_pick == 0) == (sp_strength == 0);
-    (strength_pick inside {[1 : 3]}) == (sp_strength == 256);
-    threshold_pick inside {[0 : 7]};
-    (threshold_pick == 0) == (sp_threshold == 0);
-    (threshold_pick == 1) == (sp_threshold == 65535);
-    (threshold_pick >= 2 && depth_code == 0) -> sp_threshold < 256;
-    (threshold_pick >= 2 && depth_code == 1) -> sp_threshold < 1024;
-    (threshold_pick >= 2 && depth_code == 2) -> sp_threshold < 4096;
-    gain_pick inside {[0 : 7]};
-    (gain_pick == 0) == (sp_gain == 0);
-    (gain_pick == 1) == (sp_gain == 255);
-  }
-
   constraint c_slots {
     foreach (slot_gap[i]) slot_gap[i] inside {[0 : 3]};
     area_offset inside {[0 : 255]};
@@ -167,13 +148,6 @@ class vtnr_tb_cfg;
   int unsigned hint_penalty;
   int unsigned hint_weight_pick;
   int unsigned hint_weight;
-  int unsigned hint_sp_enable;
-  int unsigned hint_strength_pick;
-  int unsigned hint_strength;
-  int unsigned hint_threshold_pick;
-  int unsigned hint_threshold;
-  int unsigned hint_gain_pick;
-  int unsigned hint_gain;
 
   constraint c_hints {
     soft width == hint_width;
@@ -187,13 +161,6 @@ class vtnr_tb_cfg;
     soft weight == hint_weight;
     soft weight_pick == hint_weight_pick;
     soft size_pick == hint_size_pick;
-    soft sp_enable == hint_sp_enable[0];
-    soft strength_pick == hint_strength_pick;
-    soft sp_strength == hint_strength;
-    soft threshold_pick == hint_threshold_pick;
-    soft sp_threshold == hint_threshold;
-    soft gain_pick == hint_gain_pick;
-    soft sp_gain == hint_gain;
   }
 
   function void pre_randomize();
@@ -228,26 +195,6 @@ class vtnr_tb_cfg;
       1, 2, 3: hint_weight = 256;
       default: hint_weight = $urandom_range(1, 255);
     endcase
-    hint_sp_enable     = $urandom_range(0, 1);
-    hint_strength_pick = $urandom_range(0, 7);
-    case (hint_strength_pick)
-      0:       hint_strength = 0;
-      1, 2, 3: hint_strength = 256;
-      default: hint_strength = $urandom_range(1, 255);
-    endcase
-    hint_threshold_pick = $urandom_range(0, 7);
-    case (hint_threshold_pick)
-      0: hint_threshold = 0;
-      1: hint_threshold = 65535;
-      default:
-      hint_threshold = $urandom_range(1, (hint_depth == 3) ? 65534 : (256 << (2 * hint_depth)) - 1);
-    endcase
-    hint_gain_pick = $urandom_range(0, 7);
-    case (hint_gain_pick)
-      0:       hint_gain = 0;
-      1:       hint_gain = 255;
-      default: hint_gain = $urandom_range(1, 254);
-    endcase
   endfunction
 
   // ===========================================================================
@@ -256,6 +203,53 @@ class vtnr_tb_cfg;
 
   function void post_randomize();
     place_slots();
+    draw_spatial();
+  endfunction
+
+  // ===========================================================================
+  // Spatial filter settings
+  // ===========================================================================
+
+  static function int unsigned spatial_pick(int unsigned low, int unsigned high);
+    if (!spatial_seeded) begin
+      int unsigned seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      spatial_seed   = int'(seed) ^ 32'h5A7A_11E5;
+      spatial_seeded = 1'b1;
+    end
+    return low + ($unsigned($random(spatial_seed)) % (high - low + 1));
+  endfunction
+
+  // Extremes are weighted, and thresholds fall mostly within the sample range
+  // of the depth, where the edge weight takes values between its ends.
+  function void draw_spatial();
+    int unsigned pick;
+    if (spatial_mode == SPATIAL_OFF) begin
+      sp_enable    = 1'b0;
+      sp_strength  = 256;
+      sp_threshold = 32;
+      sp_gain      = 64;
+      return;
+    end
+    sp_enable = (spatial_mode == SPATIAL_ON) || (spatial_pick(0, 1) == 1);
+    pick      = spatial_pick(0, 7);
+    case (pick)
+      0:       sp_strength = 0;
+      1, 2, 3: sp_strength = 256;
+      default: sp_strength = spatial_pick(1, 255);
+    endcase
+    pick = spatial_pick(0, 7);
+    case (pick)
+      0:       sp_threshold = 0;
+      1:       sp_threshold = 65535;
+      default: sp_threshold = spatial_pick(1, (depth_code == 3) ? 65534 : (256 << (2 * depth_code)) - 1);
+    endcase
+    pick = spatial_pick(0, 7);
+    case (pick)
+      0:       sp_gain = 0;
+      1:       sp_gain = 255;
+      default: sp_gain = spatial_pick(1, 254);
+    endcase
   endfunction
 
   // Slots are laid out in a random order with gaps of up to three pages.
