@@ -30,11 +30,13 @@ EXCLUDED = {"vtnr_pkg.sv", "vtnr_dma_pkg.sv", "vtnr_ram_sp.sv", "vtnr_ram_sp_mod
 # file name after vtnr_, unit (any other file is its own unit)
 UNITS = {"dma": r"dma\w*", "median": "median", "cache": r"(ref_)?cache\w*", "seq": r"seq\w*",
          "regs": "regs", "input": r"input\w*", "warp": r"warp\w*", "fifo": r"fifo\w*",
-         "coarse": r"coarse\w*", "fine": r"fine\w*|sad_array", "composer": r"composer\w*"}
+         "coarse": r"coarse\w*", "fine": r"fine\w*|sad_array", "composer": r"composer\w*",
+         "spatial": r"spatial\w*"}
 
 TESTS = {"dma": "dma_random_s1", "median": "median_seed2", "cache": "cache_random_b8_s1",
          "seq": "seq_random_s31", "regs": "top_registers", "coarse": "coarse_random_s1",
-         "fine": "fine_random_s1", "composer": "composer_basic8", "stats": "stats_s1"}
+         "fine": "fine_random_s1", "composer": "composer_basic8", "stats": "stats_s1",
+         "spatial": "spatial_random_s1"}
 TOP_TEST = "top_random_s11"
 
 # A data word anywhere in a target name overrides the control words.
@@ -369,6 +371,11 @@ def main():
     parser.add_argument("--units", default="", help="units that joined later, comma-separated")
     parser.add_argument("--prune", action="store_true",
                         help="move rows whose text moved, replace rows whose text is gone")
+    parser.add_argument("--files", nargs="+", default=[], help="draw rows from these RTL files only")
+    parser.add_argument("--lines", default="", help="FIRST:LAST, lines of --files to draw from")
+    parser.add_argument("--count", type=int, default=1, help="rows of each class drawn from --files")
+    parser.add_argument("--test", default="", help="test of the rows drawn from --files")
+    parser.add_argument("--classes", default="control,data", help="classes drawn from --files")
     args = parser.parse_args()
     pool, rows, moved, gone, drawn = candidates(), read_rows(), {}, [], []
     if args.prune:
@@ -381,13 +388,29 @@ def main():
         drawn = replace(gone, rows, pool)
     held = [r for r in rows if r not in gone] + drawn
 
+    # Rows for changed RTL come from the named files alone, with the file cap
+    # counted among the rows of this draw.
+    if args.files:
+        first, _, last = args.lines.partition(":")
+        for name in args.files:
+            if not (ROOT / name).is_file() or pathlib.Path(name).parent != pathlib.Path("rtl") \
+                    or pathlib.Path(name).name in EXCLUDED:
+                sys.exit(f"draw.py: {name} is not a drawable RTL file")
+        subset = [r for r in pool if r["file"] in args.files
+                  and int(first or 0) <= r["line"] <= int(last or 10**9)]
+        fresh = []
+        for klass in args.classes.split(","):
+            drawn += pick(subset, fresh, klass, args.count, None, 99, held)
+        for row in fresh:
+            row["test"] = args.test or row["test"]
+
     # later units: one line of each class per unit, from its own files
     for unit in filter(None, args.units.split(",")):
         held_unit = [r for r in held if r["unit"] == unit]
         for klass in PER_CLASS:
             count = 1 - sum(r["class"] == klass for r in held_unit)
             drawn += pick(pool, held_unit, klass, max(0, count), unit, 99)
-    if not args.units:
+    if not args.units and not args.files:
         for klass, count in PER_CLASS.items():
             drawn += pick(pool, held, klass, max(0, count - sum(r["class"] == klass for r in held)))
 
