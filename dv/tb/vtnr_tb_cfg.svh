@@ -337,37 +337,6 @@ class vtnr_tb_cfg;
     return {8'b0, 8'(sp_gain), 16'(sp_threshold)};
   endfunction
 
-  // New filter settings under the present mode, drawn like randomize() does
-  function void draw_spatial();
-    int unsigned top = (depth_code == 3) ? 65534 : (256 << (2 * depth_code)) - 1;
-    case (spatial_mode)
-      SPATIAL_OFF: sp_enable = 1'b0;
-      SPATIAL_ON:  sp_enable = 1'b1;
-      default:     sp_enable = 1'($urandom_range(0, 1));
-    endcase
-    case ($urandom_range(
-        0, 7
-    ))
-      0:       sp_strength = 0;
-      1, 2, 3: sp_strength = 256;
-      default: sp_strength = $urandom_range(1, 255);
-    endcase
-    case ($urandom_range(
-        0, 7
-    ))
-      0:       sp_threshold = 0;
-      1:       sp_threshold = 65535;
-      default: sp_threshold = $urandom_range(1, top);
-    endcase
-    case ($urandom_range(
-        0, 7
-    ))
-      0:       sp_gain = 0;
-      1:       sp_gain = 255;
-      default: sp_gain = $urandom_range(1, 254);
-    endcase
-  endfunction
-
   function string describe();
     return $sformatf(
         {
