@@ -11,7 +11,8 @@ Coverage of the block is taken from the simulator's own coverage tool
 the configurations of shorter tests on frames of 512x512 and 2048x128 and are
 left out by ``COVERAGE_FILTER``. ``make test`` builds every bench with line
 coverage, which also gives the branch points, and with user coverage, which
-records the covergroups of the top-level and tile cache testbenches, and
+records the covergroups of the top-level, tile cache and spatial filter
+testbenches, and
 every test writes its own data file. The files are merged, and the figures
 are the tool's own totals of the merged data, read once per coverage type
 with its type filter.
@@ -108,50 +109,73 @@ names no bin fails the run.
 The cover points of the top-level testbench are covergroups of the class
 ``vtnr_coverage`` (``dv/tb/vtnr_coverage.svh``), sampled by
 ``dv/tb/tb_coverage.svh``. Those of the tile cache testbench are covergroups
-of its class ``Coverage`` in ``dv/unit/cache/tb_cache.sv``. The tool counts
+of its class ``Coverage`` in ``dv/unit/cache/tb_cache.sv``, and those of the
+spatial filter testbench are in ``dv/unit/spatial/tb_spatial.sv``. The tool counts
 their bins. Plain coverpoints and plain crosses are used because the simulator
 ignores ``binsof`` and returns zero from ``get_coverage()``.
 
 The table below lists the covergroups, their bins and where each is sampled.
 
-==================== ==================================== =====================
-Covergroup           Bins                                 Sampled from
-==================== ==================================== =====================
-``cg_config``        DEPTH 8, 10, 12 and 16, both block   The model's record of
-                     sizes, RANGE 4 to 16, HISTORY 1 to   every frame
-                     5, and one bin for each size class:
-                     64x64, a size that is not a
-                     multiple of the block size, a width
-                     of 8 mod 16 at 8x8 blocks, and a
-                     large frame (a side of 1024 or
-                     more, or at least 512x512 pixels)
-``cg_shape``         The seven malformed shapes of        Accepted input beats
-                     ``vtnr_scene.svh``
-``cg_read_error``    Read ID (references 1 to 4,          Every R beat with
-                     decimated band, field band),         SLVERR or DECERR
-                     response, and their cross
-``cg_write_error``   Write ID (frame, decimated, field)   Every B response with
-                     and response                         SLVERR or DECERR
-``cg_flush``         Flush by command, size change,       The model's frame
-                     depth or block-size change,          records and the CTRL
-                     malformed previous frame, base       writes
-                     change, scene cut
-``cg_hold``          Start of frame held by ENABLE low,   The input stream and
-                     no committed set, slot not free      the register shadow
-``cg_read``          Cache read kind (hit, pending hit,   Every read of the
-                     miss), port (estimator, warp) and    cache testbench
-                     their cross, poison (none, burst,
-                     slot row, both), stall on a pending
-                     tile, position outside the frame
-                     (none, columns, line)
-``cg_post``          Post taken at once, on a full        Every post of the
-                     table, on exhausted slots or after   cache testbench
-                     another wait, poster (composer,
-                     fine estimator), window border
-                     (none, left, right, top, bottom)
-``cg_refill``        Refill that waited for a commit,     Every refill of the
-                     refill error, refetch of a tile      cache testbench
-==================== ==================================== =====================
+===================== ==================================== =====================
+Covergroup            Bins                                 Sampled from
+===================== ==================================== =====================
+``cg_config``         DEPTH 8, 10, 12 and 16, both block   The model's record of
+                      sizes, RANGE 4 to 16, HISTORY 1 to   every frame
+                      5, and one bin for each size class:
+                      64x64, a size that is not a
+                      multiple of the block size, a width
+                      of 8 mod 16 at 8x8 blocks, and a
+                      large frame (a side of 1024 or
+                      more, or at least 512x512 pixels)
+``cg_shape``          The seven malformed shapes of        Accepted input beats
+                      ``vtnr_scene.svh``
+``cg_read_error``     Read ID (references 1 to 4,          Every R beat with
+                      decimated band, field band),         SLVERR or DECERR
+                      response, and their cross
+``cg_write_error``    Write ID (frame, decimated, field)   Every B response with
+                      and response                         SLVERR or DECERR
+``cg_flush``          Flush by command, size change,       The model's frame
+                      depth or block-size change,          records and the CTRL
+                      malformed previous frame, base       writes
+                      change, scene cut
+``cg_hold``           Start of frame held by ENABLE low,   The input stream and
+                      no committed set, slot not free      the register shadow
+``cg_read``           Cache read kind (hit, pending hit,   Every read of the
+                      miss), port (estimator, warp) and    cache testbench
+                      their cross, poison (none, burst,
+                      slot row, both), stall on a pending
+                      tile, position outside the frame
+                      (none, columns, line)
+``cg_post``           Post taken at once, on a full        Every post of the
+                      table, on exhausted slots or after   cache testbench
+                      another wait, poster (composer,
+                      fine estimator), window border
+                      (none, left, right, top, bottom)
+``cg_refill``         Refill that waited for a commit,     Every refill of the
+                      refill error, refetch of a tile      cache testbench
+``cg_spatial``        Filter ENABLE, and with it set:      The model's record of
+                      STRENGTH 0, between and 256,         every frame
+                      THRESHOLD 0, between and 65,535,
+                      GAIN 0, between and 255, each depth
+``cg_spatial_change`` Frame boundary with the filter on    Every start of frame
+                      and unchanged, ENABLE set, ENABLE    after the first
+                      cleared, WIDTH changed with the
+                      filter on and with it off
+``cg_output_hold``    Output TREADY held low for longer    The output stream
+                      than a line, with the filter off
+                      and on
+``cg_spatial_pixel``  Direction chosen, edge weight k at   Every output pixel of
+                      0, between and 256, and their        the filter testbench
+                      cross, window column and line
+                      (first, second, inner, second last,
+                      last) and their cross
+``cg_spatial_frame``  STRENGTH, THRESHOLD and GAIN at      Every frame of the
+                      their ends and between, ENABLE,      filter testbench
+                      entry (after reset or idle, over
+                      the earlier frame's last lines,
+                      after a change of ENABLE or WIDTH,
+                      behind an equal frame)
+===================== ==================================== =====================
 
 The rules below decide a bin where the sample is not a plain value.
 

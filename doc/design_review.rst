@@ -13,7 +13,9 @@ the tests or runs that cover it. The tests are named as in ``dv/tests/*.list``
 and run in ``make test``. The third table gives the cases found in a release reading of
 the zero-vector build and those worked through the motion chain, and the
 fourth the review of the tile cache that allocates at post and the cases
-found by random runs with motion and failing reads.
+found by random runs with motion and failing reads. The fifth gives the review
+of the spatial filter and of the fine-search centre taken from the coarse cost
+surface.
 
 The table below lists the findings of the first review.
 
@@ -218,4 +220,37 @@ only the requirements and the plan, and row 28 is replaced by row 32.
    on a requester that had not supplied it,             only with all its beats in its     ``a_data_whole`` and
    stalling every later burst.                          data FIFO, and assertions check    ``a_data_owed`` in every
                                                         it in the requesters and the DMA.  top-level test
+== =========================================== ======== ================================== ==================================
+
+The table below lists the findings of the review of the spatial filter and
+of the fine-search centre taken from the coarse cost surface.
+
+== =========================================== ======== ================================== ==================================
+#  Failing case                                Severity Change                             Cover
+== =========================================== ======== ================================== ==================================
+42 With the filter's two-line delay after an   critical The emitter starts each block row  ``top_tput_sp_512x512_b16``,
+   emitter that waits for the whole block row,          word by word behind the            ``_b8``, ``top_tput_sp_2048x128``
+   the latency at 2048x128 8x8 is about 2R +            write-back, and an assertion       ``_b16``, ``_b8`` (eight frames,
+   D + 2W + p, some 1,500 cycles over the               checks that no word is read        every line), ``top_tput_sp_``
+   target.                                              before its blocks are written      ``4096x64_b8`` (reported), the
+                                                        back.                              filter-off ``top_tput_*`` runs
+43 A latency limit at the target less one      major    The limit is counted at the output ``top_tput_sp_*`` (cycles the limit
+   line, counted after the filter, engages at           port with the latency target       held TREADY low, zero at full
+   full rate at 2048x128 8x8, and each stall            itself as threshold (2 x B x W +   rate), ``top_tput_sp_limit_``
+   delays the row that the filter's last two            4096).                             ``2048x128_b8`` (limit engages
+   lines wait for.                                                                         with lost DRAM cycles, no hang)
+44 Activities and contrast reach 18 bits at    minor    Activities and contrast are 18     ``top_sp_lines_d16``,
+   16-bit depth, and a 17-bit c - threshold             bits, and c - threshold saturates  ``spatial_thin16``, random
+   wraps for a thin line of 10,000 on 45,000            at 4,096 before the gain multiply. settings in ``top_sp_random_*``
+   at threshold 2,000, smearing it.
+45 The winner is chosen by penalized cost but  minor    The offset is zero unless both     ``coarse_surface_*`` (concave,
+   the parabola uses plain SADs, so a concave           neighbours lie inside the search,  flat, ties at 0.5 and 1.5, edge
+   surface moved the centre toward the worse            S0 is no greater than either and   winners, penalty 0 and large,
+   neighbour, and rounding at 0.5 and 1.5 was           the denominator is positive, and   ranges 4, 5, 13 and 16)
+   undefined.                                           ties round toward zero.
+46 At range 5 with coarse 1 and offset +2 the  minor    The coarse estimator clamps the    ``top_motion_edge_s95``, ``_s96``,
+   window was posted around 6 while the fine            centre once before the post and    assertions that every fine read
+   search clamped its centre to 5, so a read            the descriptor carries it.         lies inside its posted window
+   fell outside the posted window.                                                         and that the window covers the
+                                                                                           warp source
 == =========================================== ======== ================================== ==================================

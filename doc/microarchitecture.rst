@@ -995,7 +995,7 @@ a_bypass_through       vtnr_spatial         In pass-through the handshakes are
 a_queue_room           vtnr_spatial         An output never meets a full queue
 a_queue_bound          vtnr_spatial         Queue and head hold at most 16
                                             pixels
-a_filter_empty_in_     vtnr_spatial         Pass-through starts with the
+a_filter_empty_in\_    vtnr_spatial         Pass-through starts with the
 bypass                                      datapath, queue and head empty
 a_credit_bound         vtnr_spatial_ctrl    At most 16 outputs are issued and
                                             not taken
@@ -1019,7 +1019,7 @@ a_step_word            vtnr_spatial_ctrl    The store output holds the word of
 a_write_after_read     vtnr_spatial_ctrl    A word of a line with steps is
                                             written while the store output
                                             holds it, so after its last read
-a_write_behind_        vtnr_spatial_ctrl    A word written in the completion's
+a_write_behind\_       vtnr_spatial_ctrl    A word written in the completion's
 completion                                  line has been read by the
                                             completion
 a_complete_bound       vtnr_spatial_ctrl    A frame's last output is issued

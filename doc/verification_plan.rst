@@ -232,7 +232,7 @@ Speckle reduction with motion       ``top_speckle_motion``                1.6
 Throughput, filter on               ``top_tput_sp_512x512_b16``, ``_b8``, 1.25 cycles
                                     ``top_tput_sp_2048x128_b16``, ``_b8`` per pixel
 Line latency, filter on             The same tests                        2 x B x W + 4096
-Cache conflicts, filter on          ``top_tput_sp_opposite_b16``, ``_b8``, 1.25 cycles
+Cache conflicts, filter on          ``top_tput_sp_opposite_b16``, ``_b8`` 1.25 cycles
                                     ``top_tput_sp_rotation_b16``, ``_b8`` per pixel
 Limit hold cycles at full rate      Every judged ``top_tput_*`` test      0
 Limit engaging after lost cycles    ``top_tput_sp_limit_2048x128_b8``     Above 0
