@@ -320,6 +320,14 @@ smallest ratio of the three regions is the figure.
 5.4 Spatial filter
 ------------------
 
+The filter's figures are measured twice, at the ports by the top-level tests
+and on the reference model by ``make test-model``, each time against the
+model's frame before the filter. The specification gives no settings for
+them, so this plan judges them at STRENGTH 256 with THRESHOLD 32 at 8 bits
+(scaled by 2^(D-8) at a depth of D bits) and GAIN 64 in the model check, and
+GAIN 255 at the ports. The reset values (THRESHOLD 32, GAIN 64) are the model
+check's settings at 8 bits.
+
 ``top_sp_boundary_b16`` and ``_b8`` measure the cost of a frame boundary
 between frames of equal width and ENABLE. Six 256x96 frames run twice from
 reset with fixed memory timing, the source always valid and the sink always
@@ -329,68 +337,65 @@ the delay from output line y + 2 without the filter to output line y with
 it, over every line but the last two of each frame.
 
 ``top_sp_speckle`` runs ``speckle_motion.hex`` at both block sizes, HISTORY 5
-and WEIGHT 256, at STRENGTH 256 with the reset settings (THRESHOLD 64,
-GAIN 16) and with the judged settings of ``top_sp_edge`` (THRESHOLD 32 at
-8 bits, 128 at the phantom's 10 bits, GAIN 255). The filter's input is the model's frame before the filter. In each
-region the standard deviation is taken over the pixels whose 5x5 window lies
-inside the region, averaged over the six frames, and the figure is the
-smallest ratio of input to output of the three regions.
+and WEIGHT 256, at STRENGTH 256 with the reset settings and with THRESHOLD
+128 (32 at 8 bits, for the phantom's 10 bits) and GAIN 255. In each region
+the standard deviation is taken over the pixels whose 5x5 window lies inside
+the region, averaged over the six frames, and the figure is the smallest
+ratio of input to output of the three regions.
 
 ``top_sp_edge`` runs ``edge_speckle8.hex``, a vertical step between two
 levels of the speckle phantom with speckle new in every frame, at STRENGTH
 256 with THRESHOLD 32 and GAIN 255, THRESHOLD 32 and GAIN 0, the reset
-settings, and THRESHOLD 64 and GAIN 255. The column
-profile is averaged over every line but two at each border and over the
-frames, the two levels are the means of the columns more than six pixels
-from the step, and the 10% and 90% crossings nearest to the 50% crossing are
-interpolated linearly. The figure is the width after the filter less the
-width before it. The first setting is judged against one pixel, GAIN 0 must
-exceed it, and the other two are reported.
-``make test-model`` measures the filter's own figures on the reference model
-and prints them. Both are taken at STRENGTH 256, THRESHOLD 32 x 2^(D-8) and
-GAIN 64 (4.0), D being the depth in bits, with the filter's input and output
-frames of the same run.
+settings, and THRESHOLD 64 and GAIN 255. The column profile is averaged over
+every line but two at each border and over the frames, the two levels are
+the means of the columns more than six pixels from the step, and the 10% and
+90% crossings nearest to the 50% crossing are interpolated linearly. The
+figure is the width after the filter less the width before it. The first
+setting is judged against one pixel, GAIN 0 must exceed it, and the other two
+are reported.
 
-The speckle figure runs ``speckle_motion.hex`` with the estimators at
-HISTORY 5 and WEIGHT 256, at 16x16 and at 8x8 blocks. In the frames with four
-references, the standard deviation of each uniform region (eroded by three
-pixels and holding at least 64 pixels) at the filter's input is divided by
-that at its output, and the smallest ratio is the figure. The target is 1.3.
+In ``make test-model`` the speckle figure runs ``speckle_motion.hex`` with
+the estimators at HISTORY 5 and WEIGHT 256, at 16x16 and at 8x8 blocks. In
+the frames with four references, the standard deviation of each uniform
+region (eroded by three pixels and holding at least 64 pixels) at the
+filter's input is divided by that at its output, and the smallest ratio is
+the figure. The edge figure runs ``edge_speckle8.hex`` and
+``edge_speckle16.hex`` (72x66, a vertical step between the echo levels 0.08
+and 0.6, new speckle in every frame) at 16x16 blocks, HISTORY 5 and WEIGHT
+256. The profile across the columns is averaged over lines 4 to 61, the low
+and high levels are the means of the columns 4 to 27 and 44 to 67, and the
+10% to 90% width is taken between the interpolated crossings. The widening is
+the output's width less the input's, averaged over the frames with four
+references. It must be at most one pixel, and with GAIN 0 more than one
+pixel. The same frames are also run at the reset values, and that widening is
+reported.
 
-The edge figure runs ``edge_speckle8.hex`` and ``edge_speckle16.hex``
-(72x66, a vertical step between the echo levels 0.08 and 0.6, new speckle in
-every frame) at 16x16 blocks, HISTORY 5 and WEIGHT 256. The profile across
-the columns is averaged over lines 4 to 61, the low and high levels are the
-means of the columns 4 to 27 and 44 to 67, and the 10% to 90% width is taken
-between the interpolated crossings. The widening is the output's width less
-the input's, averaged over the frames with four references. It must be at
-most one pixel, and with GAIN 0 more than one pixel. The same frames are also
-run at the reset values of THRESHOLD and GAIN (64 and 16), and that widening
-is reported and not judged.
+The table below gives the figures of the last runs.
 
-The table below gives the figures of the last run of ``make test-model``.
+================================ ==================== ============= ==========
+Figure                           Measured by          Result        Limit
+================================ ==================== ============= ==========
+Deviation ratio, 16x16 blocks    ``top_sp_speckle``   1.835         1.3
+Deviation ratio, 8x8 blocks      ``top_sp_speckle``   1.867         1.3
+Edge widening, GAIN 255          ``top_sp_edge``      0.67 pixel    1 pixel
+Edge widening, GAIN 0            ``top_sp_edge``      1.89 pixels   over 1
+Edge widening, reset values      ``top_sp_edge``      0.97 pixel    reported
+Deviation ratio, 16x16 blocks    ``make test-model``  2.15          1.3
+Deviation ratio, 8x8 blocks      ``make test-model``  1.72          1.3
+Edge widening, 8 bits            ``make test-model``  0.10 pixel    1 pixel
+Edge widening, 8 bits, GAIN 0    ``make test-model``  1.92 pixels   over 1
+Edge widening, 16 bits           ``make test-model``  0.04 pixel    1 pixel
+Edge widening, 16 bits, GAIN 0   ``make test-model``  1.87 pixels   over 1
+================================ ==================== ============= ==========
 
-================================ ============ ==================== ==========
-Figure                           Phantom      Result               Limit
-================================ ============ ==================== ==========
-Deviation ratio, 16x16 blocks    Speckle      1.77 (2.06 average)  1.3
-Deviation ratio, 8x8 blocks      Speckle      1.78 (2.15 average)  1.3
-Edge widening                    8 bits       0.10 pixel           1 pixel
-Edge widening, GAIN 0            8 bits       1.92 pixels          over 1
-Edge widening, reset values      8 bits       1.77 pixels          reported
-Edge widening                    16 bits      0.04 pixel           1 pixel
-Edge widening, GAIN 0            16 bits      1.87 pixels          over 1
-Edge widening, reset values      16 bits      0.03 pixel           reported
-================================ ============ ==================== ==========
-
-The boundary tests of ``make test`` run four to eight frames of one width
-with the filter on, the source always valid and the sink always ready. The
-width is random in ``spatial_boundary_s1`` to ``s3``, and 64 and 512 in
-``spatial_boundary_w64`` and ``_w512``. ``spatial_full`` measures three frames
-of 4,096 pixels a line that follow a change of width. The input must take a
-pixel on every cycle from the first pixel to the last, and the output must
-send one on every cycle from its first pixel to its last. Each test prints
-both counts on a ``RESULT`` line.
+The boundary tests of the filter testbench run four to eight frames of one
+width with the filter on, the source always valid and the sink always ready.
+The width is random in ``spatial_boundary_s1`` to ``s3``, and 64 and 512 in
+``spatial_boundary_w64`` and ``_w512``. ``spatial_full`` measures three
+frames of 4,096 pixels a line that follow a change of width. The input must
+take a pixel on every cycle from the first pixel to the last, and the output
+must send one on every cycle from its first pixel to its last. Each test
+prints both counts on a ``RESULT`` line.
 
 6 Cover Points
 ==============
@@ -504,31 +509,25 @@ weaknesses of the motion tests.
    the conflict tests measure one frame period each.
 6. Four cover points of section 6 are reached by stimulus alone or measured
    in part, and no test fails when they are missed: the long holds of the
-   write channels, 32 reads and 16 writes outstanding, and the reads in
-   flight at a size change and at a flush command.
    output and of the write channels, 32 reads and 16 writes outstanding, and
    the reads in flight at a size change and at a flush command.
-7. The filter figures of section 5.4 are judged at THRESHOLD 32 x 2^(D-8)
-   and GAIN 64, which this plan chooses because the specification gives no
-   settings for them. At the reset values (THRESHOLD 64, GAIN 16) the 8-bit
-   edge widens by 1.77 pixels, over the limit. Only two frames of
-   ``speckle_motion.hex`` enter the speckle figure.
-8. In pass-through the filter testbench compares TREADY with the input only
+7. The filter figures of section 5.4 are judged at settings that this plan
+   chooses, because the specification gives none. At THRESHOLD 64 and GAIN
+   255 the step of ``top_sp_edge`` widens by 1.04 pixels, because the contrast
+   across this step (about 93 levels against a residual speckle of 10 to 13
+   levels) then gives an edge weight well below 256 in many windows. The
+   settings that meet the target depend on the contrast of the edges and on
+   the speckle, and software must choose them. That figure is reported and
+   not judged.
+8. The speckle and edge figures of the filter rest on one phantom each, of
+   80x64 and 72x66 pixels and six frames, and only two frames of
+   ``speckle_motion.hex`` have four references. ``top_sp_boundary_*``
+   measures one frame size per block size, and the wait of a frame whose
+   ENABLE or WIDTH differs from the previous one is checked only through the
+   output pixels.
+9. In pass-through the filter testbench compares TREADY with the input only
    while TVALID is high. After a frame with the filter on, the first pixel of
    a disabled frame may wait, and the longest wait is reported (5 cycles in
    ``spatial_changes_s1``) but not bounded, because the specification gives
    no bound. The rule that the filtered output comes from flip-flops is
    checked only as an output that holds between clock edges.
-7. The edge figure of ``top_sp_edge`` (``make test``) holds at THRESHOLD 32
-   and GAIN 255, a growth of 0.62 pixel. At the filter's reset settings
-   (THRESHOLD 64, GAIN 16) the step widens by 1.81 pixels, and at
-   THRESHOLD 64 and GAIN 255 by 1.07, because the contrast across this step (about 93 levels against
-   a residual speckle of 10 to 13 levels) then gives an edge weight well
-   below 256 in many windows. The settings that meet the target depend on
-   the contrast of the edges and on the speckle, and software must choose
-   them. These figures are reported and not judged.
-8. The speckle and edge figures of the filter rest on one phantom each, of
-   80x64 and 72x66 pixels and six frames, and are measured at two settings
-   each. ``top_sp_boundary_*`` measures one frame size per block size, and
-   the wait of a frame whose ENABLE or WIDTH differs from the previous one
-   is checked only through the output pixels.
