@@ -98,6 +98,27 @@ from its own files, with the same shuffle, and appends them under new ids, so
 each of these units has a share of two rows. A unit that loses a row is
 topped up by the same call.
 
+Rows for changed RTL are drawn from named files with ``--files``, with the
+same shuffle and the file cap counted among the rows of that call.
+``--lines FIRST:LAST`` keeps the lines in that range, ``--classes`` names the
+classes drawn (both by default), ``--count`` the rows of each class and
+``--test`` the test that the rows take. The table below gives the draws that
+added the rows ``m50`` to ``m59`` for the sub-sample offset of the coarse
+estimator, the spatial filter, the emitter's start behind the write-back and
+the input stage's latency limit. The spatial filter is a unit of its own
+(``vtnr_spatial*``) and is enabled in ``dv/mutants/enabled.txt``.
+
+========= ============================================================ =========================
+Rows      Files and options                                            Test
+========= ============================================================ =========================
+m50, m51  ``vtnr_coarse_surface.sv``                                   ``coarse_surface_r16_b8_p80``
+m52 - m55 ``vtnr_spatial.sv``, ``_ctrl``, ``_shape``, ``_window``,     ``spatial_random_s1``
+          ``_store``, ``--count 2``
+m56, m57  ``vtnr_emitter.sv``, ``--lines 173:253`` (read requests)     ``top_random_s11``
+m58       ``vtnr_input.sv``, ``--lines 232:232 --classes control``     ``input_inflight_b8``
+m59       ``vtnr_input.sv``, ``--lines 516:528 --classes data``        ``input_inflight_b8``
+========= ============================================================ =========================
+
 3 Table
 =======
 
