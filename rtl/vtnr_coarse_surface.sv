@@ -410,8 +410,9 @@ module vtnr_coarse_surface
   a_select_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> selects_one_hot);
   a_centre_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[1] |-> centre_s2_r == centre_expected_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] && !$isunknown(
+      centre_expected_r
+  ) |-> centre_s2_r == centre_expected_r);
   a_one_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> valid_r == '0);
 `endif

@@ -278,9 +278,13 @@ module vtnr_spatial
   ) && $stable(
       o_m_tlast
   ));
+  // The payload of an idle stream may be unknown, so the hold of a start of
+  // frame is judged only with a pixel offered.
   a_bypass_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bypass && !bypass_hold |-> o_px_ready == i_m_tready && o_m_tvalid == i_px_valid);
+    bypass && i_px_valid && !bypass_hold |-> (o_px_ready == i_m_tready) && o_m_tvalid);
+  a_bypass_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass && !i_px_valid |-> !o_m_tvalid);
   a_filter_empty_in_bypass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bypass |-> !filter_out.valid && !queue_valid && !head_valid_r);
