@@ -8,14 +8,16 @@ module vtnr_spatial_ctrl
 #(
     parameter  int unsigned MAX_W       = MAX_WIDTH,
     parameter  int unsigned SIZE_W      = DIM_W,
+    parameter  int unsigned CREDITS     = SP_QUEUE_DEPTH,
+    localparam int unsigned CREDIT_W    = $clog2(CREDITS + 1),
     localparam int unsigned WORDS       = MAX_W / SP_WORD_PIXELS,
     localparam int unsigned WORD_ADDR_W = $clog2(WORDS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // every stage of the datapath moves when i_advance is high
-    input logic i_advance,
+    // a filtered pixel is taken at the output port
+    input logic i_out_taken,
     input logic i_m_tready,
 
     // raster stream and the settings of the presented pixel's frame
@@ -69,48 +71,74 @@ module vtnr_spatial_ctrl
   localparam logic [1:0] FRAMES_MAX = 2'd2;
 
   // writer, the frame at the input
-  logic                        wr_busy_r;
-  logic        [    CTX_W-1:0] wr_ctx_r;
-  logic        [   SIZE_W-1:0] wr_width_r;
-  logic        [   SIZE_W-1:0] wr_height_r;
-  logic        [   SIZE_W-1:0] wr_row_r;
-  logic        [   SIZE_W-1:0] wr_col_r;
-  logic        [SP_LANE_W-1:0] wr_lane_r;
-  logic        [SP_LANE_W-1:0] wr_base_r;
+  logic                          wr_busy_r;
+  logic        [      CTX_W-1:0] wr_ctx_r;
+  logic        [     SIZE_W-1:0] wr_width_r;
+  logic        [     SIZE_W-1:0] wr_height_r;
+  logic        [     SIZE_W-1:0] wr_row_r;
+  logic        [     SIZE_W-1:0] wr_col_r;
+  logic        [  SP_LANE_W-1:0] wr_lane_r;
+  logic        [  SP_LANE_W-1:0] wr_base_r;
 
   // consumer, the frame whose output lines are formed
-  cons_state_e                 cons_state_r;
-  logic        [    CTX_W-1:0] cons_ctx_r;
-  logic        [   SIZE_W-1:0] cons_width_r;
-  logic        [   SIZE_W-1:0] cons_height_r;
-  logic        [   SIZE_W-1:0] cons_y_r;
-  logic        [   SIZE_W-1:0] cons_c_r;
-  logic        [SP_LANE_W-1:0] cons_rot_r;
+  cons_state_e                   cons_state_r;
+  logic        [      CTX_W-1:0] cons_ctx_r;
+  logic        [     SIZE_W-1:0] cons_width_r;
+  logic        [     SIZE_W-1:0] cons_height_r;
+  logic        [     SIZE_W-1:0] cons_y_r;
+  logic        [     SIZE_W-1:0] cons_c_r;
+  logic        [  SP_LANE_W-1:0] cons_rot_r;
 
   // last two pixels of the line before
-  logic        [          1:0] owed_r;
-  logic        [    CTX_W-1:0] owed_ctx_r;
-  logic                        owed_last_r;
+  logic        [            1:0] owed_r;
+  logic        [      CTX_W-1:0] owed_ctx_r;
+  logic                          owed_last_r;
 
-  logic        [          1:0] frames_r;
-  logic                        bypass_r;
+  logic        [            1:0] frames_r;
+  logic                          bypass_r;
 
-  logic                        stop_sof;
-  logic                        sof_ok;
-  logic                        filter_ready;
-  logic                        take;
-  logic        [   SIZE_W-1:0] take_col;
-  logic                        take_col_last;
-  logic                        next_frame_ready;
+  // outputs issued and not yet taken at the port
+  logic        [   CREDIT_W-1:0] pending_r;
+  logic                          advance;
 
-  logic                        real_step;
-  logic                        complete_step;
-  logic                        cons_step;
-  logic                        tail_out;
-  logic                        cons_col_last;
-  logic                        cons_row_last;
-  logic        [   SIZE_W-1:0] out_x;
-  clamp_e                      owed_clamp;
+  logic                          stop_sof;
+  logic                          sof_ok;
+  logic                          filter_ready;
+  logic                          take;
+  logic        [     SIZE_W-1:0] take_col;
+  logic                          take_col_last;
+  logic                          next_frame_ready;
+
+  logic                          real_step;
+  logic                          complete_step;
+  logic                          cons_step;
+  logic                          tail_out;
+  logic                          cons_col_last;
+  logic                          cons_row_last;
+  logic        [     SIZE_W-1:0] out_x;
+  clamp_e                        owed_clamp;
+
+  logic        [WORD_ADDR_W-1:0] rd_word_r;
+  logic        [WORD_ADDR_W-1:0] rd_word_nxt;
+
+  // ===========================================================================
+  // Output credits
+  // ===========================================================================
+
+  // Every output is issued against a place in the output queue, so the
+  // datapath never stops and output TREADY reaches only the queue head and
+  // this counter.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else if (o_out.valid && !i_out_taken) begin
+      pending_r <= pending_r + 1'b1;
+    end else if (!o_out.valid && i_out_taken) begin
+      pending_r <= pending_r - 1'b1;
+    end
+  end
+
+  assign advance = (pending_r < CREDIT_W'(CREDITS));
 
   // ===========================================================================
   // Admission
@@ -143,7 +171,7 @@ module vtnr_spatial_ctrl
     if (bypass_r) begin
       o_px_ready = i_rst_n && i_m_tready && !stop_sof;
     end else begin
-      o_px_ready = i_rst_n && i_advance && filter_ready;
+      o_px_ready = i_rst_n && advance && filter_ready;
     end
   end
 
@@ -228,9 +256,9 @@ module vtnr_spatial_ctrl
   assign next_frame_ready = wr_busy_r && (wr_row_r == ONE) && (wr_col_r >= FIRST_WORD_END);
 
   assign real_step = take && !i_px_sof && (wr_row_r >= TWO);
-  assign complete_step = i_advance && !bypass_r && (cons_state_r == CONS_COMPLETE);
+  assign complete_step = advance && !bypass_r && (cons_state_r == CONS_COMPLETE);
   assign cons_step = real_step || complete_step;
-  assign tail_out = i_advance && !bypass_r && (owed_r != '0) && !cons_step;
+  assign tail_out = advance && !bypass_r && (owed_r != '0) && !cons_step;
   assign cons_col_last = (cons_c_r == cons_width_r - ONE);
   assign cons_row_last = (cons_y_r == cons_height_r - ONE);
 
@@ -290,19 +318,54 @@ module vtnr_spatial_ctrl
   // The read of a word is issued by the step that uses the word before, so
   // the store output holds the word for as long as the consumer is on it.
   always_comb begin
-    o_rd_en   = 1'b0;
-    o_rd_word = '0;
+    o_rd_en = 1'b0;
     if (cons_state_r == CONS_WAIT) begin
       o_rd_en = next_frame_ready;
     end else if (cons_step) begin
       if (cons_col_last) begin
         o_rd_en = !(cons_state_r == CONS_COMPLETE && cons_row_last) || next_frame_ready;
       end else if (cons_c_r[SP_INDEX_W-1:0] == '1) begin
-        o_rd_en   = 1'b1;
-        o_rd_word = WORD_ADDR_W'((cons_c_r >> SP_INDEX_W) + ONE);
+        o_rd_en = 1'b1;
       end
     end
   end
+
+  // The read address is kept ready in a register for the consumer's next
+  // column, because it drives the address pins of every store macro and must
+  // not wait for the take of the arriving pixel.
+  function automatic logic [WORD_ADDR_W-1:0] read_word(input logic [SIZE_W-1:0] col,
+                                                       input logic [SIZE_W-1:0] width);
+    return (col == width - ONE) ? '0 : WORD_ADDR_W'((col >> SP_INDEX_W) + ONE);
+  endfunction
+
+  always_comb begin
+    rd_word_nxt = rd_word_r;
+    if (cons_state_r == CONS_WAIT) begin
+      if (next_frame_ready) begin
+        rd_word_nxt = read_word('0, wr_width_r);
+      end
+    end else if (cons_step) begin
+      if (!cons_col_last) begin
+        rd_word_nxt = read_word(cons_c_r + ONE, cons_width_r);
+      end else if (cons_state_r != CONS_COMPLETE || !cons_row_last) begin
+        rd_word_nxt = read_word('0, cons_width_r);
+      end else if (next_frame_ready) begin
+        rd_word_nxt = read_word('0, wr_width_r);
+      end else begin
+        rd_word_nxt = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_word_r <= '0;
+    end else begin
+      rd_word_r <= rd_word_nxt;
+    end
+  end
+
+  assign o_rd_word = rd_word_r;
 
   // ===========================================================================
   // Owed pixels
@@ -405,7 +468,7 @@ module vtnr_spatial_ctrl
       if (o_out.valid && o_out.eof) begin
         ending_r <= 1'b0;
       end
-      if (i_advance) begin
+      if (advance) begin
         ending_cycles_r <= ending_cycles_r + 1'b1;
       end
     end
@@ -464,9 +527,16 @@ module vtnr_spatial_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r != '0 |-> cons_c_r <= ONE);
   a_complete_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ending_r && i_advance && ending_cycles_r + 1'b1 == ending_limit_r |-> o_out.valid && o_out.eof);
+    ending_r && advance && ending_cycles_r + 1'b1 == ending_limit_r |-> o_out.valid && o_out.eof);
   a_one_ending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_px_eof |-> !ending_r);
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= CREDIT_W'(CREDITS));
+  a_taken_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_taken |-> pending_r != '0);
+  a_credit_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !advance |-> !o_out.valid && !o_push && (bypass_r || !o_px_ready));
   a_frames_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= FRAMES_MAX);
   a_sent_counted :
@@ -477,6 +547,11 @@ module vtnr_spatial_ctrl
   a_wait_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cons_state_r == CONS_WAIT && wr_busy_r |-> wr_row_r < TWO);
+  a_read_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_word_r == ((cons_state_r == CONS_WAIT) ? '0 : read_word(
+      cons_c_r, cons_width_r
+  )));
   a_read_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_en |-> 32'(o_rd_word) * SP_WORD_PIXELS < 32'(MAX_W));

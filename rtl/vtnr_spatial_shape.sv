@@ -14,8 +14,6 @@ module vtnr_spatial_shape
     input ctx_t [NUM_CTX-1:0] i_ctx_table,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // every stage moves when i_advance is high
-    input logic    i_advance,
     input window_t i_window,
     input sp_out_t i_out,
 
@@ -89,6 +87,7 @@ module vtnr_spatial_shape
   sample_t                                           s4_mean_r;
   sample_t                                           s4_iso_r;
   sample_t                                           s4_centre_r;
+  logic        [SP_THRESHOLD_W-1:0]                  s4_threshold_r;
   act_t                                              act_low;
   act_t                                              act_high;
 
@@ -98,7 +97,7 @@ module vtnr_spatial_shape
   diff_t                                             s5_shape_diff_r;
   diff_t                                             s5_base_diff_r;
   sample_t                                           s5_centre_r;
-  logic        [SP_THRESHOLD_W-1:0]                  threshold;
+  logic        [     SP_GAIN_W-1:0]                  s5_gain_r;
   logic        [        SP_ACT_W:0]                  over;
 
   // stage 6: excess times gain
@@ -125,7 +124,7 @@ module vtnr_spatial_shape
   sp_out_t                                           s9_out_r;
   logic signed [       PROD2_W-1:0]                  s9_blend_prod_r;
   sample_t                                           s9_centre_r;
-  logic        [    STRENGTH_W-1:0]                  strength;
+  logic        [    STRENGTH_W-1:0]                  s8_strength_r;
 
   // output register
   sp_out_t                                           out_r;
@@ -147,22 +146,20 @@ module vtnr_spatial_shape
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
-        for (int unsigned n = 0; n < STEPS; n++) begin
-          s1_step_r[d][n] <= (line_taps[d][n+1] > line_taps[d][n]) ?
-                             line_taps[d][n+1] - line_taps[d][n] :
-                             line_taps[d][n] - line_taps[d][n+1];
-        end
-        s1_dirsum_r[d] <= SP_DIRSUM_W'(line_taps[d][0]) + SP_DIRSUM_W'(line_taps[d][4])
-                        + ((SP_DIRSUM_W'(line_taps[d][1]) + SP_DIRSUM_W'(line_taps[d][2])
-                        + SP_DIRSUM_W'(line_taps[d][3])) << 1) + DIR_ROUND;
+    for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
+      for (int unsigned n = 0; n < STEPS; n++) begin
+        s1_step_r[d][n] <= (line_taps[d][n+1] > line_taps[d][n]) ?
+                           line_taps[d][n+1] - line_taps[d][n] :
+                           line_taps[d][n] - line_taps[d][n+1];
       end
-      for (int unsigned i = 0; i < SP_TAPS; i++) begin
-        s1_colsum_r[i] <= i_window[i].sum;
-      end
-      s1_centre_r <= i_window[2].taps[2];
+      s1_dirsum_r[d] <= SP_DIRSUM_W'(line_taps[d][0]) + SP_DIRSUM_W'(line_taps[d][4])
+                      + ((SP_DIRSUM_W'(line_taps[d][1]) + SP_DIRSUM_W'(line_taps[d][2])
+                      + SP_DIRSUM_W'(line_taps[d][3])) << 1) + DIR_ROUND;
     end
+    for (int unsigned i = 0; i < SP_TAPS; i++) begin
+      s1_colsum_r[i] <= i_window[i].sum;
+    end
+    s1_centre_r <= i_window[2].taps[2];
   end
 
   // ===========================================================================
@@ -176,15 +173,13 @@ module vtnr_spatial_shape
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
-        s2_act_r[d]  <= act_t'(s1_step_r[d][0]) + act_t'(s1_step_r[d][1])
-                      + act_t'(s1_step_r[d][2]) + act_t'(s1_step_r[d][3]);
-        s2_mean_r[d] <= PIXEL_W'(s1_dirsum_r[d] >> 3);
-      end
-      s2_iso_r    <= PIXEL_W'(iso_total >> ROUND_SHIFT);
-      s2_centre_r <= s1_centre_r;
+    for (int unsigned d = 0; d < SP_DIRECTIONS; d++) begin
+      s2_act_r[d]  <= act_t'(s1_step_r[d][0]) + act_t'(s1_step_r[d][1])
+                    + act_t'(s1_step_r[d][2]) + act_t'(s1_step_r[d][3]);
+      s2_mean_r[d] <= PIXEL_W'(s1_dirsum_r[d] >> 3);
     end
+    s2_iso_r    <= PIXEL_W'(iso_total >> ROUND_SHIFT);
+    s2_centre_r <= s1_centre_r;
   end
 
   // ===========================================================================
@@ -193,28 +188,26 @@ module vtnr_spatial_shape
 
   // An equal activity keeps the direction listed first.
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      if (s2_act_r[DIR_R] < s2_act_r[DIR_H]) begin
-        s3_low_hr_r  <= s2_act_r[DIR_R];
-        s3_high_hr_r <= s2_act_r[DIR_H];
-        s3_mean_hr_r <= s2_mean_r[DIR_R];
-      end else begin
-        s3_low_hr_r  <= s2_act_r[DIR_H];
-        s3_high_hr_r <= s2_act_r[DIR_R];
-        s3_mean_hr_r <= s2_mean_r[DIR_H];
-      end
-      if (s2_act_r[DIR_F] < s2_act_r[DIR_V]) begin
-        s3_low_vf_r  <= s2_act_r[DIR_F];
-        s3_high_vf_r <= s2_act_r[DIR_V];
-        s3_mean_vf_r <= s2_mean_r[DIR_F];
-      end else begin
-        s3_low_vf_r  <= s2_act_r[DIR_V];
-        s3_high_vf_r <= s2_act_r[DIR_F];
-        s3_mean_vf_r <= s2_mean_r[DIR_V];
-      end
-      s3_iso_r    <= s2_iso_r;
-      s3_centre_r <= s2_centre_r;
+    if (s2_act_r[DIR_R] < s2_act_r[DIR_H]) begin
+      s3_low_hr_r  <= s2_act_r[DIR_R];
+      s3_high_hr_r <= s2_act_r[DIR_H];
+      s3_mean_hr_r <= s2_mean_r[DIR_R];
+    end else begin
+      s3_low_hr_r  <= s2_act_r[DIR_H];
+      s3_high_hr_r <= s2_act_r[DIR_R];
+      s3_mean_hr_r <= s2_mean_r[DIR_H];
     end
+    if (s2_act_r[DIR_F] < s2_act_r[DIR_V]) begin
+      s3_low_vf_r  <= s2_act_r[DIR_F];
+      s3_high_vf_r <= s2_act_r[DIR_V];
+      s3_mean_vf_r <= s2_mean_r[DIR_F];
+    end else begin
+      s3_low_vf_r  <= s2_act_r[DIR_V];
+      s3_high_vf_r <= s2_act_r[DIR_F];
+      s3_mean_vf_r <= s2_mean_r[DIR_V];
+    end
+    s3_iso_r    <= s2_iso_r;
+    s3_centre_r <= s2_centre_r;
   end
 
   // ===========================================================================
@@ -224,13 +217,14 @@ module vtnr_spatial_shape
   assign act_low  = (s3_low_vf_r < s3_low_hr_r) ? s3_low_vf_r : s3_low_hr_r;
   assign act_high = (s3_high_vf_r > s3_high_hr_r) ? s3_high_vf_r : s3_high_hr_r;
 
+  // Each setting is copied one stage ahead of its use, so the context select
+  // stays out of the subtract and the multiplies.
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s4_contrast_r <= act_high - act_low;
-      s4_mean_r     <= (s3_low_vf_r < s3_low_hr_r) ? s3_mean_vf_r : s3_mean_hr_r;
-      s4_iso_r      <= s3_iso_r;
-      s4_centre_r   <= s3_centre_r;
-    end
+    s4_threshold_r <= i_ctx_table[s3_out_r.ctx].cfg.sp_threshold;
+    s4_contrast_r  <= act_high - act_low;
+    s4_mean_r      <= (s3_low_vf_r < s3_low_hr_r) ? s3_mean_vf_r : s3_mean_hr_r;
+    s4_iso_r       <= s3_iso_r;
+    s4_centre_r    <= s3_centre_r;
   end
 
   // ===========================================================================
@@ -239,22 +233,20 @@ module vtnr_spatial_shape
 
   // Saturating at 4,096 is exact, because the edge weight already reaches 256
   // there for every gain above zero.
-  assign threshold = i_ctx_table[s4_out_r.ctx].cfg.sp_threshold;
-  assign over      = {1'b0, s4_contrast_r} - (SP_ACT_W + 1)'(threshold);
+  assign over = {1'b0, s4_contrast_r} - (SP_ACT_W + 1)'(s4_threshold_r);
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      if (over[SP_ACT_W]) begin
-        s5_excess_r <= '0;
-      end else if (over[SP_ACT_W-1:0] > SP_ACT_W'(EXCESS_MAX)) begin
-        s5_excess_r <= EXCESS_MAX;
-      end else begin
-        s5_excess_r <= SP_EXCESS_W'(over);
-      end
-      s5_shape_diff_r <= diff_t'({1'b0, s4_mean_r}) - diff_t'({1'b0, s4_iso_r});
-      s5_base_diff_r  <= diff_t'({1'b0, s4_iso_r}) - diff_t'({1'b0, s4_centre_r});
-      s5_centre_r     <= s4_centre_r;
+    if (over[SP_ACT_W]) begin
+      s5_excess_r <= '0;
+    end else if (over[SP_ACT_W-1:0] > SP_ACT_W'(EXCESS_MAX)) begin
+      s5_excess_r <= EXCESS_MAX;
+    end else begin
+      s5_excess_r <= SP_EXCESS_W'(over);
     end
+    s5_shape_diff_r <= diff_t'({1'b0, s4_mean_r}) - diff_t'({1'b0, s4_iso_r});
+    s5_base_diff_r  <= diff_t'({1'b0, s4_iso_r}) - diff_t'({1'b0, s4_centre_r});
+    s5_centre_r     <= s4_centre_r;
+    s5_gain_r       <= i_ctx_table[s4_out_r.ctx].cfg.sp_gain;
   end
 
   // ===========================================================================
@@ -262,12 +254,10 @@ module vtnr_spatial_shape
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s6_gain_prod_r  <= PROD1_W'(s5_excess_r) * PROD1_W'(i_ctx_table[s5_out_r.ctx].cfg.sp_gain);
-      s6_shape_diff_r <= s5_shape_diff_r;
-      s6_base_diff_r  <= s5_base_diff_r;
-      s6_centre_r     <= s5_centre_r;
-    end
+    s6_gain_prod_r  <= PROD1_W'(s5_excess_r) * PROD1_W'(s5_gain_r);
+    s6_shape_diff_r <= s5_shape_diff_r;
+    s6_base_diff_r  <= s5_base_diff_r;
+    s6_centre_r     <= s5_centre_r;
   end
 
   // ===========================================================================
@@ -278,11 +268,9 @@ module vtnr_spatial_shape
                        WEIGHT_ONE : SP_WEIGHT_W'(s6_gain_prod_r >> GAIN_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s7_shape_prod_r <= PROD2_W'(s6_shape_diff_r) * $signed({1'b0, edge_weight});
-      s7_base_diff_r  <= s6_base_diff_r;
-      s7_centre_r     <= s6_centre_r;
-    end
+    s7_shape_prod_r <= PROD2_W'(s6_shape_diff_r) * $signed({1'b0, edge_weight});
+    s7_base_diff_r  <= s6_base_diff_r;
+    s7_centre_r     <= s6_centre_r;
   end
 
   // ===========================================================================
@@ -296,23 +284,18 @@ module vtnr_spatial_shape
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s8_blend_diff_r <= SP_DIFF_W'(shaped_total >>> ROUND_SHIFT);
-      s8_centre_r     <= s7_centre_r;
-    end
+    s8_blend_diff_r <= SP_DIFF_W'(shaped_total >>> ROUND_SHIFT);
+    s8_centre_r     <= s7_centre_r;
+    s8_strength_r   <= i_ctx_table[s7_out_r.ctx].cfg.sp_strength;
   end
 
   // ===========================================================================
   // Stage 9: difference times strength
   // ===========================================================================
 
-  assign strength = i_ctx_table[s8_out_r.ctx].cfg.sp_strength;
-
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      s9_blend_prod_r <= PROD2_W'(s8_blend_diff_r) * $signed({1'b0, strength});
-      s9_centre_r     <= s8_centre_r;
-    end
+    s9_blend_prod_r <= PROD2_W'(s8_blend_diff_r) * $signed({1'b0, s8_strength_r});
+    s9_centre_r     <= s8_centre_r;
   end
 
   // ===========================================================================
@@ -326,9 +309,7 @@ module vtnr_spatial_shape
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      pixel_r <= PIXEL_W'(out_total >>> ROUND_SHIFT);
-    end
+    pixel_r <= PIXEL_W'(out_total >>> ROUND_SHIFT);
   end
 
   // ===========================================================================
@@ -347,7 +328,7 @@ module vtnr_spatial_shape
       s8_out_r <= '0;
       s9_out_r <= '0;
       out_r    <= '0;
-    end else if (i_advance) begin
+    end else begin
       s1_out_r <= i_out;
       s2_out_r <= s1_out_r;
       s3_out_r <= s2_out_r;
@@ -388,13 +369,11 @@ module vtnr_spatial_shape
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      least_r[0]    <= least;
-      greatest_r[0] <= greatest;
-      for (int unsigned stage = 1; stage < STAGES; stage++) begin
-        least_r[stage]    <= least_r[stage-1];
-        greatest_r[stage] <= greatest_r[stage-1];
-      end
+    least_r[0]    <= least;
+    greatest_r[0] <= greatest;
+    for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      least_r[stage]    <= least_r[stage-1];
+      greatest_r[stage] <= greatest_r[stage-1];
     end
   end
 
@@ -406,7 +385,7 @@ module vtnr_spatial_shape
     s9_out_r.valid |-> out_total >= 0 && (out_total >>> ROUND_SHIFT) <= ACC_W'(2 ** PIXEL_W - 1));
   a_strength_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s8_out_r.valid |-> strength <= STRENGTH_W'(SP_WEIGHT_ONE));
+    s8_out_r.valid |-> s8_strength_r <= STRENGTH_W'(SP_WEIGHT_ONE));
   a_contrast_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_out_r.valid |-> act_high >= act_low);
 `endif
