@@ -8,11 +8,13 @@ Villach-TNR Microarchitecture
 The block is one pipeline on one clock. The input stage collects block row k
 of the current frame in the line buffer, the block chain walks the blocks of
 row k from left to right, the filter writes each finished block back over its
-current pixels, and the emitter sends row k once every block of it is written
-back. History frames, their decimated copies and their vector fields are
-written to DRAM through the DMA and read back through the tile cache and the
-two bands. Every frame carries a context, a copy of its committed register
-set and its references, which every unit looks up by a two-bit tag.
+current pixels, and the emitter sends row k in raster order word by word
+behind the write-back. The spatial filter takes the emitter's stream and
+drives the video output. History frames, their decimated copies and their
+vector fields are written to DRAM through the DMA and read back through the
+tile cache and the two bands. Every frame carries a context, a copy of its
+committed register set and its references, which every unit looks up by a
+two-bit tag.
 
 The types named below are defined in ``rtl/vtnr_pkg.sv``. Every module port
 list in ``rtl/`` is the contract between units.
@@ -55,7 +57,8 @@ Tile cache         vtnr_cache,               Four per-reference tile caches,
 Coarse estimator   vtnr_coarse,              Current decimated ring, decimated
                    vtnr_coarse_cur,          band of frame t-1, search pipe
                    vtnr_coarse_band,
-                   vtnr_coarse_search,
+                   vtnr_coarse_search,       SAD table
+                   vtnr_coarse_surface,
                    vtnr_coarse_result
 Fine estimator     vtnr_fine,                Current block and window buffers,
                    vtnr_fine_load,           candidate masks, one
@@ -73,7 +76,8 @@ Warp               vtnr_warp,                Source windows, bilinear units,
                    vtnr_warp_beat
 Filter             vtnr_filter, vtnr_median, Two median lanes, two blend lanes,
                    vtnr_blend                write-back assembly
-Emitter            vtnr_emitter              Raster read-out, AXI4-Stream out
+Emitter            vtnr_emitter              Raster read-out behind the
+                                             write-back, line release
 Statistics         vtnr_stats                Fill and read banks, mean divider
 ================== ========================= ==================================
 
@@ -90,11 +94,12 @@ the frame, so the confidence unit and the warp see the same availability.
 
 The sequencer exports ``o_ctx_table``, four ``ctx_t`` entries. An entry is
 written at a granted start of frame, before ``o_sof_grant`` is seen by the
-input stage, and stays constant until the frame has been emitted and every
-write of the frame has been answered. ``geom`` holds the derived geometry of
-``vtnr_pkg::geom_of``. ``ref_slot[k]`` is the slot of reference index k and
-``ref_avail[k]`` is set for k below ``num_refs``. Tags are given round robin,
-and a start of frame waits while the next tag is still in use.
+input stage, and stays constant until the frame's last pixel has been sent at
+the video output and every write of the frame has been answered. ``geom``
+holds the derived geometry of ``vtnr_pkg::geom_of``. ``ref_slot[k]`` is the
+slot of reference index k and ``ref_avail[k]`` is set for k below
+``num_refs``. Tags are given round robin, and a start of frame waits while the
+next tag is still in use.
 
 3.2 Commit counters
 -------------------
@@ -144,6 +149,18 @@ a_rd_offered_not_free  No read offered to the DMA names a free slot
 a_rd_issue_queued      Every issued burst was counted when its request was taken
 ====================== =========================================================
 
+3.4 Live set and commit check
+-----------------------------
+
+``vtnr_regs`` holds the live set as one ``cfg_t``, the spatial filter's
+ENABLE, STRENGTH, THRESHOLD and GAIN included, and writes it field by field
+as the specification's register map places them. At a commit the sequencer
+samples the whole set into ``vtnr_seq_check``, which checks it in five
+register stages (sample, geometry, slot ends, overlaps, result). STRENGTH over
+256 fails the check like WEIGHT over 256, and the set is then refused whole.
+A set that passes is copied with its geometry into the frame's context, so
+every unit reads the filter settings of its own frame.
+
 4 Line Buffer
 =============
 
@@ -177,9 +194,13 @@ Order rules, each checked by an assertion in the unit that must keep it:
   it, which ``wo_progress_t`` tells: every word of strip index below
   ``strips_read`` of row ``rowseq``, and every word of earlier rows, has been
   read.
-* The emitter releases the lines of a row after sending them, the write-out
-  releases them after reading the whole row, and each reports the number of
-  ring lines released since reset.
+* The emitter reads word w of a row only after the filter has written back
+  every block under it, which ``wb_progress_t`` tells: every word below
+  ``words_written`` of row ``rowseq``, and every word of earlier rows, has
+  been written back.
+* The emitter releases the lines of a row after sending them to the spatial
+  filter, the write-out releases them after reading the whole row, and each
+  reports the number of ring lines released since reset.
 
 5 Rows and Descriptors
 ======================
@@ -229,15 +250,26 @@ pixels past the width of a line are dropped (up to TLAST), every beat is taken
 and discarded, TUSER beats included.
 
 The in-flight counter adds every pixel written to the line buffer, filled ones
-included, and subtracts ``i_px_emitted``, which the emitter pulses one cycle
-after each output handshake. A pixel is written only while the counter is
-below ``geom.inflight_limit``. A full line ring or the in-flight limit reaches
-TREADY only once the slice is full, which is up to two beats later, so the
-specification gives the limit as L + 2 accepted pixels.
+included, and subtracts ``i_px_sent``, which the spatial filter pulses one
+cycle after each handshake at the video output. The count therefore includes
+the pixels held in the spatial filter's line store. A pixel is written only
+while the counter is below ``geom.inflight_limit``, which is the latency
+target 2 x B x W + 4,096 of the frame being received. A full line ring or the
+in-flight limit reaches TREADY only once the slice is full, which is up to
+two beats later, so the specification gives the limit as L + 2 accepted
+pixels. In simulation ``limit_stall`` of ``vtnr_input`` is high in every cycle
+in which TREADY is low within a frame while the limit holds back pixel writes.
 
-The filter pulses ``o_row_filtered`` with the row's ``row_t`` once the last
-word of the row has been written back, and ``o_frame_filtered`` once the last
-block of the frame has.
+At full rate within the target sizes the count stays below the limit. With the
+spatial filter enabled the last two lines of block row k leave the filter only
+when the first lines of row k+1 arrive, so a stall of the input there would
+delay them. The threshold is the target itself, counted at the port, to keep
+it clear of that case.
+
+The filter pulses ``o_row_start`` with the row's ``row_t`` once the first
+line of the row's first word has been written back, and ``o_frame_filtered``
+once the last block of the frame has. ``o_wb_progress`` counts the words of
+the current row whose blocks are written back in full.
 
 6 Tile Cache
 ============
@@ -350,6 +382,31 @@ and two blend lanes and assembles words for the write-back. At B = 8 it pairs
 the two blocks of one word, and the last block of a row with an odd block
 count is written as a half word with the other half zero, because that half
 lies beyond the frame and the write-out has already read it.
+
+A word is counted as written back when the line-buffer write of its last
+block line is granted (line B-1 of the odd block at B = 8, or of the row's
+last block when the count is odd). Lines below the frame are not written but
+are counted in the same place. The line buffer serves requests in grant
+order, so an emitter read granted after that cycle returns the new word.
+
+The emitter takes each row from ``o_row_start`` and reads it line by line,
+one word a request, in raster order. A request waits until
+``o_wb_progress`` covers its word, so line 0 follows the write-back word by
+word and the later lines of the row are read at full rate. Each row leaves
+about W cycles earlier than with a wait for the row's last block, and the
+stream may pause within line 0 of a row. The assertion ``a_read_after_wb``
+checks the order. The words pass through a four-entry queue, which keeps one
+entry free for every read in flight, to a serializer that sends one
+``px_t`` pixel a cycle to the spatial filter, with ``sof``, ``eol`` and
+``eof`` set from the row's position in its frame.
+
+The spatial filter (``vtnr_spatial``) drives the AXI4-Stream output. STATUS
+FRAME_DONE, the release of the frame's context in the sequencer and the
+in-flight counter of the input stage all take their pulses from its
+``o_px_sent``, ``o_frame_sent`` and ``o_frame_sent_ctx``, which follow the
+handshakes at the port by one cycle. With the frame's spatial ENABLE clear
+the unit passes the stream through in the same cycle, so the port shows the
+emitter's timing.
 
 8 Block Records
 ===============
@@ -512,10 +569,10 @@ input queue into a load stage, which works out the block's decimated support,
 its band window and its ring groups in two register stages, and copies the
 support and the window from the current ring and the band into a load buffer. The search
 (``vtnr_coarse_search``) then takes the whole buffer, so the next block loads
-while this one is searched. A result stage sets ``coarse``, ORs a sticky
+while this one is searched. A result stage sets ``coarse`` and ``centre``, ORs a sticky
 per-context flag into ``failed[0]`` and sets ``coarse_lost`` and ``v1_lost``
 when the block's own band lines failed. It posts the fine window of frame t-1
-to cache 0 and holds the block until the post is taken, then writes the
+around the centre to cache 0 and holds the block until the post is taken, then writes the
 returned handle into ``handle[0]``, sets ``posted[0]`` and feeds an output
 queue of eight descriptors. The output queue lets the coarse
 estimator run about one DRAM round trip ahead of the fine estimator.
@@ -545,9 +602,51 @@ The search keeps a 12 x 12 window of decimated samples whose rows shift up as
 the search moves down, evaluates two candidates a cycle on 32
 absolute-difference units, and applies the penalty and the tie rules. It takes
 ``(2C + 1)^2 / 2 + 8`` cycles a block, and the next search waits for the
-winner because the winner is the next block's left vector. The table below
-gives the steady rate at RANGE 16, measured by the ``coarse_rate_b8`` and
-``coarse_rate_b16`` tests of ``make test``.
+winner because the winner is the next block's left vector. The search also
+hands the plain SAD of every candidate, without the penalty, to the SAD table
+(``vtnr_coarse_surface``), two a cycle from its sum stage.
+
+The SAD table holds two banks of 9 x 9 plain SADs of 20 bits, 3,240 bits of
+flops. The search writes one bank while the offset of the block before it is
+read from the other, and the bank changes at every search start. When a block
+moves into the result stage, the table reads the winner's SAD and those of
+its four neighbours in one cycle and forms the offset of each axis in the
+stages listed below, with no divide. The result stage then adds the offset to
+four times the coarse vector, clamps the sum to plus or minus R, writes it to
+``centre`` and, a cycle later, forms the window origin from it. The window
+keeps its size of B + 6 pixels a side. The block waits in the result stage
+for these eight cycles while the next block is already searched, so the rate
+does not change.
+
+The table below lists the offset stages. No stage has more than one add or
+compare of up to 23 bits in its path, to meet the 320 MHz clock.
+
+===== ===============================================================
+Stage Work
+===== ===============================================================
+1     Winner, span C and the bank of the finished search registered,
+      and the rows and columns to read decoded into one-hot selects
+2     Five SADs read through the one-hot selects, and whether both
+      neighbours of each axis lie in plus or minus C
+3     S- - S0 and S+ - S0 per axis
+4     den as their sum, n as the magnitude of their difference, and the
+      rule of the specification (neighbours inside, S0 no greater than
+      either)
+5     4n and 3 x den, and whether den is above zero
+6     Offset 0, 1 or 2 from the compares of 4n with den and 3 x den,
+      signed toward the lower neighbour, or 0 where the rule fails
+===== ===============================================================
+
+The SAD table asserts that every offset lies in -2 to 2 and equals the
+nearest integer to 2n / den (the smaller on a tie), worked out in integers
+from the five SADs it read, or zero where the rule fails, that no SAD is
+written into the bank being read, and that the read selects are one-hot and
+read the winner's own SAD. The result stage asserts that the centre lies
+within plus or minus R and within 2 of four times the coarse vector unless
+clamped, and that the posted window starts at the centre less three.
+
+The table below gives the steady rate at RANGE 16, measured by the
+``coarse_rate_b8`` and ``coarse_rate_b16`` tests of ``make test``.
 
 ======== ============== =================
 Block    Cycles a block Limit (0.9 x B^2)
@@ -565,7 +664,9 @@ drain stage, followed by an output FIFO of four descriptors. The load stage
 current lines from the line buffer (line H-1 stands in for lines below the
 frame) and the (B+6) x (B+6) window of frame t-1 from cache 0, one request a
 line at 8x8 and two at 16x16 (at x0 and x0 + 5), each with the block's cache
-handle. It computes DEV as the lines arrive and ORs the poison of the window
+handle. The window starts three pixels left of and above the block displaced
+by ``centre``, which the coarse estimator has already clamped and posted the
+window around, so the loader clamps nothing. It computes DEV as the lines arrive and ORs the poison of the window
 pixels only into ``failed[0]`` and ``v1_lost``. A finished load is held until
 the search stage takes it, so the next block loads while the current one is
 searched.
@@ -582,6 +683,13 @@ absolute-difference array (``vtnr_sad_array``), whose cost appears
 ``|vx| + |vy|``, then raster order) also forms the next round's masks, so the
 gap between rounds is seven cycles. A block enters the search only when the
 output FIFO has room, so a winner never waits.
+
+Every window read lies inside the posted window, which the loader asserts
+and its proof shows. The estimator also asserts that the warp's source of v1,
+from ``floor(v1 / 4)`` to ``ceil(v1 / 4) + B - 1`` pixels from the block,
+lies inside the same window, because the warp reads it through the same
+handle. With the centre c, v1 lies within 11 quarter pixels of 4c, so the
+source lies between c - 3 and c + B + 2.
 
 The table below gives the storage, all in flops because one candidate reads
 81 reference samples in a cycle.
@@ -600,8 +708,8 @@ measured by the ``fine_budget_b8`` and ``fine_budget_b16`` tests of
 ======== ============== ==================
 Block    Cycles a block Limit (0.9 x B^2)
 ======== ============== ==================
-8 x 8    48.5           57.6
-16 x 16  154.8          230.4
+8 x 8    49.9           57.6
+16 x 16  162.6          230.4
 ======== ============== ==================
 
 With every candidate of the three rounds in range the search takes 41 + 2 x 7
@@ -631,12 +739,14 @@ vtnr_composer                FIFO of eight blocks and the connections
 
 The front stage takes one descriptor at a time. When ``v1_lost`` is set it
 first replaces v1 by the substitute of the specification's section 8.2, from
-the last good v1 of the row, which it keeps per context, or from the coarse
-vector. It computes the block centre and its field entry (ex, ey), waits until
+the last good v1 of the row, which it keeps per context, or from the
+fine-search centre in quarter pixels (``4 x centre``). It computes the block centre and its field entry (ex, ey), waits until
 block row ey of the band is resident, reads the entry and forms the three
 predictors. It then posts the window of every present reference to its cache,
 holds each post until it is taken, and pushes the block into the FIFO with the
-returned handles once every post is taken. A block takes six or seven cycles
+returned handles once every post is taken. Each window covers the warp's
+source of every candidate within one quarter pixel of its predictor, which
+the front asserts, so the warp's reads of the final vectors stay inside it. A block takes six or seven cycles
 in the front stage when the caches take its posts at once. The front stage
 never waits for the result of another block.
 
