@@ -112,13 +112,17 @@ Instance                                           Macro                Macros
 ``u_warp.u_current``                               fakeregfile_32x46    6
 ``u_warp.g_window[*].u_even``                      fakeregfile_32x46    28
 ``u_warp.g_window[*].u_odd``                       fakeregfile_32x46    28
+``u_spatial.u_store.g_lane[*].u_ram``              fakeregfile_64x64    64
 ================================================== ==================== =======
 
 The reference cache has eight banks of 512 words (two in each of four
 references), and the warp has four windows of one even and one odd array
-each. In the reduced build the line buffer is six ``fakeram7_256x256``
+each. The spatial filter's line store has four lanes of 1,024 words of
+64 bits, one lane for each stored line, and each lane is 16 register files
+deep. In the reduced build the line buffer is six ``fakeram7_256x256``
+macros, each lane of the spatial filter's store is two ``fakeregfile_64x64``
 macros, and the two decimator arrays fall under 4,096 bits and stay as
-flip-flops.
+flip-flops. The reduced build has 128 macros.
 
 4 Results
 =========
@@ -131,52 +135,83 @@ tree and port buffers that layout will add. The unbuffered slack is a timing
 of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many loads has no buffer tree and is sized for
 one load. Hold is not timed at this step. The table below gives the figures
-of the full build of this RTL and of the reduced build of the RTL before its
-last changes, read from ``timing_summary.txt``. The layout and the
-equivalence check take the reduced netlist of ``make equiv``
+of the full build of this RTL, read from ``timing_summary.txt``. The layout
+and the equivalence check take the reduced netlist of ``make equiv``
 (``doc/layout.rst``), which keeps the units and has no summary of this kind.
+``make synth-reduced`` was not run on this RTL. On the RTL of release 1.0 it
+gave an estimated worst slack of +62 ps and an unbuffered worst slack of
++139.8 ps.
 
-================================== ================== ======================
-Figure                             ``make synth``     ``make synth-reduced``
-================================== ================== ======================
-Cells                              812,130            795,185
-Flip-flops                         173,005            174,395
-Macros                             414                120
-Total area                         350,832 um2        186,997 um2
-Macro area                         233,760 um2        72,144 um2
-Flip-flop area                     50,451 um2         50,856 um2
-Other logic area                   66,621 um2         63,998 um2
-Estimated worst slack              +39 ps             +62 ps
-Unbuffered worst slack             +177.4 ps          +139.8 ps
-Unbuffered total negative slack    0 ps               0 ps
-Unbuffered failing endpoints       0                  0
-Unbuffered failures at macro pins  0                  0
-Threads                            3                  4
-Wall time                          326 s              631 s
-================================== ================== ======================
+================================== ==================
+Figure                             ``make synth``
+================================== ==================
+Cells                              836,977
+Flip-flops                         179,769
+Macros                             478
+Total area                         369,472 um2
+Macro area                         248,436 um2
+Flip-flop area                     52,424 um2
+Other logic area                   68,612 um2
+Estimated worst slack              +7 ps
+Unbuffered worst slack             +46.2 ps
+Unbuffered total negative slack    0 ps
+Unbuffered failing endpoints       0
+Unbuffered failures at macro pins  0
+Threads                            3
+Wall time                          376 s
+================================== ==================
 
-The estimate of the full build names the reset's path to
-``o_s_axis_tready`` as its latest (+39 ps), and among paths between
-registers the composer refinement's window select (``u_composer.u_refine.ref_r``
-to ``p1_rows_r``, +43.4 ps). The estimate of the reduced build names the
-composer refinement's current-block select (``u_composer.u_refine.slot_r`` to
-``p1_cur_r``). The worst unbuffered path of the full build runs from the fine
-estimator's reference select to the fine search's candidate vector
-(``u_fine.drain_ref_r`` to ``u_fine.u_search.cand_vec_r[7]``, +177.4 ps) and
-crosses nets of 61, 77, 82, 83 and 85 loads. The next is the APB read data
-from ``i_apb_psel`` (+208.3 ps). Every path that ends in the units of the
-first table below has more than 250 ps of unbuffered slack.
+The estimate names the reset's path to ``o_m_axis_tvalid`` as its latest
+(+6.5 ps), followed by the reset's paths to ``o_m_axi_arvalid`` (+17.3 ps)
+and ``o_m_axi_awvalid`` (+20.2 ps). Its path to ``o_s_axis_tready`` has
++124.1 ps. Among paths between registers the estimate names the composer
+refinement's SAD array input (``u_composer.u_refine.p2_fx_r`` to
+``u_sad_array.pair_s1_r``, +138.9 ps) as the latest. The worst unbuffered
+path runs from ``i_m_axi_rvalid`` to the read pool's allow flag
+(``u_dma.u_rd.u_pool.allow_r[3]``, +46.2 ps) and crosses nets of 259, 28,
+27, 38 and 35 loads. The worst unbuffered path into the spatial filter ends
+at the write data of its line store (``u_emitter.user_r`` to the macros'
+``wdata_in``, +285.8 ps), because each data bit of the store's write word
+drives the same pin of 64 register files and is left unbuffered.
 
 Synthesis writes the same netlist for the same RTL at any thread count. Two
-runs of this RTL, one of them by ``make synth``, wrote identical netlists.
-The swings between earlier runs (section 5) came from small changes
-elsewhere in the design, which moved the nets left without a buffer tree.
-The decimator's lane selects are now decoded a stage early, and each lane has
-its own write and push enable, which removed the 61-load inverter behind the
--34.1 ps failure.
+runs of the RTL of release 1.0, one of them by ``make synth``, wrote
+identical netlists. The swings between runs (section 5) come from small
+changes elsewhere in the design, which move the nets left without a buffer
+tree.
+
+The table below gives the worst paths of the spatial filter in its first
+runs, with the change that removed each. The first row was measured by
+``make synth`` on the integrated RTL. The other rows come from the script of
+``make synth`` with ``vtnr_spatial`` as its top, in which every input of the
+unit has the port budget of section 2.1. That budget is pessimistic for the
+context table, which comes from the sequencer's flip-flops.
+
+==================================== ===================================== ========= ========== ======================================
+Start point                          End point                             Loads     Worst      Removed by
+==================================== ===================================== ========= ========== ======================================
+``i_m_axis_tready``                  line store macros' ``raddr_in``       231, 225, -1771.0 ps store read address registered
+                                     (384 pins)                            64
+``u_spatial.u_window.window_out_r``  ``u_spatial.u_shape.s1_dirsum_r``     80, 50,   -356.4 ps  horizontal clamp decoded into one-hot
+                                                                           32, 31              selects a stage early
+``i_ctx_table``                      ``u_spatial.u_shape.s9_blend_prod_r`` 7, 13, 12 -262.8 ps  each context setting copied a stage
+                                                                                                ahead of its multiply
+==================================== ===================================== ========= ========== ======================================
+
+The store's read address was formed from the step of the output pipeline,
+which the output port's TREADY controls, so the ready input reached the
+address pins of every register file through two nets of over 200 loads. The
+address is now registered, and only the read enable follows the step. The
+horizontal edge repeat selected every column of the 5 by 5 window from the
+clamp code of the pixel, whose decode drove nets of up to 80 loads before the
+direction sums. The selects are now decoded into one-hot flip-flops a stage
+earlier. The strength and gain were read from the context table through the
+pixel's context select in the same cycle as their multiply. Each is now
+copied a stage ahead.
 
 The table below gives the paths of less than 150 ps of slack, and the slower
-high-fanout paths of the same units, that the runs leading to this RTL showed,
+high-fanout paths of the same units, that the runs leading to release 1.0
+showed,
 with the change that removed each. The figures were read from the script of
 ``make synth`` with reports of every path up to 400 ps of slack added. The
 refinement's row is a figure of the estimate, the others are unbuffered.
@@ -207,7 +242,8 @@ whose flip-flop drives over 400 loads. It now copies them while idle and
 reads the copies.
 
 The table below gives the worst unbuffered path of each unit that failed in
-the earlier runs of ``make synth``, with the change that removed it.
+the runs of ``make synth`` leading to release 1.0, with the change that
+removed it.
 
 ================================ ================================== ========= ========== =========================================
 Start point                      End point                          Endpoints Worst      Removed by
@@ -235,18 +271,21 @@ unbuffered results of one run do not bound those of another.
 
 * The unbuffered results differ between runs of slightly different RTL, as
   section 4.1 shows, so a single run does not bound the worst path of the
-  next RTL. The five full runs before this RTL gave +161.2 ps, -180.6 ps
-  (read pool), -34.1 ps (decimator FIFO count), -142.4 ps (read pool) and
-  +71.1 ps (field band), each failure on high-fanout nets that the estimate
-  buffers.
-* The worst unbuffered path of this RTL crosses five nets of 61 to 85 loads
-  from the fine estimator's reference select (``u_fine.drain_ref_r``) to the
-  fine search's candidate vector (+177.4 ps).
+  next RTL. The six full runs before release 1.0 gave +161.2 ps, -180.6 ps
+  (read pool), -34.1 ps (decimator FIFO count), -142.4 ps (read pool),
+  +71.1 ps (field band) and +177.4 ps, each failure on high-fanout nets that
+  the estimate buffers. The two full runs of the integrated RTL before this
+  one gave -1771.0 ps (spatial filter store address) and +11.0 ps (coarse
+  cost surface).
+* The worst unbuffered path of this RTL crosses nets of 259, 28, 27, 38 and
+  35 loads from ``i_m_axi_rvalid`` to the read pool's allow flag (+46.2 ps).
 * The reset reaches the valid outputs and ``o_s_axis_tready`` through
   output gates, as the specification requires them low in the cycle in
-  which the reset is sampled. The estimate of the full build names the path
-  from ``i_rst_n`` to ``o_s_axis_tready`` as its latest (+39 ps), behind a
-  reset buffer of 245 loads. Layout meets these paths (``doc/layout.rst``).
+  which the reset is sampled. The estimate names the path from ``i_rst_n``
+  to ``o_m_axis_tvalid`` as its latest (+6.5 ps). After the port buffer it
+  passes a reset inverter of 15 loads and four gates of the spatial filter's
+  output select. The layout's timing of these paths is given in
+  ``doc/layout.rst`` section 2.3.
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.
