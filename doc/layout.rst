@@ -11,26 +11,26 @@ and proves that netlist equal to the RTL unit by unit (section 3). ``make
 pnr`` places and routes the same netlist on ASAP7 with the units still kept
 (section 2), ``make equiv EQ_NETLIST=...`` proves the routed netlist in the
 same way, and ``make gate`` runs top-level tests on the synthesized netlist
-(section 4). The targets are outside CI. Each fails when a tool fails, when a
+or, with ``GATE_NETLIST``, on the routed one (section 4). The targets are outside CI. Each fails when a tool fails, when a
 report or log is missing, or when a line that it reads cannot be parsed. The
 tools that run each step are named in ``tools/README.rst``.
 
-The reduced build limits the frame size, which shrinks only the line buffer
-and the decimator arrays. The estimators, the composer and the caches do not
+The reduced build limits the frame size, which shrinks only the line buffer,
+the spatial filter's line store and the decimator arrays. The estimators, the composer and the caches do not
 scale with the frame, so the reduced netlist is almost as large as the full
 one and is laid out whole. The table below gives the netlist of this RTL
-written by ``make equiv`` on 2 threads. It is the same file, byte for byte,
-as the netlist of the RTL before its last type changes, which is the one laid
-out in section 2.
+written by ``make equiv`` on 3 threads, which is the one laid out in
+section 2.
 
 =================================== ==============
 Figure                              Value
 =================================== ==============
-Cells                               850,502
-Registers                           185,184
-Area                                194,438.8 um2
-Estimated worst slack               +297 ps
-Wall time                           281 s
+Cells                               879,762
+Registers                           192,709
+Macros                              128
+Area                                200,974.0 um2
+Estimated worst slack               +359 ps
+Wall time                           292 s
 Measured by                         ``make equiv``
 =================================== ==============
 
@@ -132,7 +132,76 @@ stopped can be continued from its last finished stage with
 2.2 Results
 -----------
 
-Four runs of ``make pnr`` were made on the netlist of section 1, the first
+One run of ``make pnr`` was made on the netlist of section 1, from a clean
+copy of this RTL, on 4 cores. The table below gives its figures beside those
+of the last run of release 1.0, read by ``layout/pnr_summary.py`` from the
+flow's final metrics and reports, with the timing taken from extracted
+parasitics. The target of every slack is 0 ps or more and the target of the
+router violations is 0.
+
+======================================== ================ ================
+Figure                                   This RTL         Release 1.0
+======================================== ================ ================
+Die area                                 535,811 um2      518,854 um2
+Core area                                506,699 um2      490,041 um2
+Cell area                                213,704 um2      206,057 um2
+Macro area                               76,495 um2       74,623 um2
+Utilisation of the core                  42.2%            42.0%
+Macros                                   128              120
+Hold buffers, clock tree stage           623              1,936
+Hold buffers, global route stage         5,725            5,612
+Setup worst slack, WC                    +19.3 ps         +150.2 ps
+Setup worst slack, BC                    +311.5 ps        +371.3 ps
+Hold worst slack, WC                     +48.2 ps         +46.7 ps
+Hold worst slack, BC                     +9.1 ps          +13.8 ps
+Setup and hold violations                0                0
+Router violations                        0                0
+Antenna violations                       0                0
+Wall time                                2,272 s          3,405 s
+Measured by                              ``make pnr``     ``make pnr``
+======================================== ================ ================
+
+After the clock tree the setup slack was -343.1 ps, on the reset's path to
+``o_m_axi_wvalid``. After timing repair at global route it was still
+-356.0 ps by the global route's parasitics, with 6 failing endpoints, on the
+path from ``i_apb_penable`` to ``o_apb_prdata[0]``. The pin placer put
+``o_apb_prdata[0]``, ``[10]`` and ``[11]`` on the right edge of the die at
+about (732, 254) um, while the APB inputs and the other read data bits are
+on the bottom edge between x = 300 um and 440 um. The driver of these port
+bits is held and never sized (section 2.1). With the extracted parasitics of the routed wires the
+path has +19.3 ps. Detailed routing took 232 s and up to 12.3 GB. The
+machine ran other jobs during the run.
+
+2.3 Worst Paths
+---------------
+
+The table below gives the worst path of each check and corner, from the
+final reports (``6_setup_WC.rpt`` and the three others) of the run of this
+RTL.
+
+===== ====== ========== ======================================= ====================================================================================
+Check Corner Slack      Start point                             End point
+===== ====== ========== ======================================= ====================================================================================
+setup WC     +19.32 ps  ``i_apb_psel``                          ``o_apb_prdata[0]``
+setup BC     +311.45 ps ``i_apb_psel``                          ``o_apb_prdata[0]``
+hold  WC     +48.15 ps  ``i_s_axis_tlast``                      ``u_input/u_slice/spare_r[16]``
+hold  BC     +9.07 ps   ``u_writeout/u_data_fifo.rd_ptr_r[1]``  ``u_writeout/u_data_fifo.u_ram.g_macro.g_row[0].g_col[5].g_32x46.u_macro``
+===== ====== ========== ======================================= ====================================================================================
+
+The worst setup paths are port-to-port paths. The APB select runs through
+the register read multiplexer to the read data, which the specification
+makes valid in the access phase without a wait state. Its last gate is the
+held driver of the unit's output bit, which drives the wire to the pin
+(264 ps of gate delay and 80 ps of wire at WC). After the three read data
+bits on the right edge (+19.3 ps to +26.4 ps), the next paths at WC are the
+reset's paths to ``o_s_axis_tready`` (+66.1 ps) and ``o_m_axis_tvalid``
+(+68.7 ps), which must be low in the cycle in which the reset is sampled.
+In release 1.0 every path had +150.2 ps or more at WC.
+
+2.4 Earlier Runs
+----------------
+
+Four runs of ``make pnr`` were made on the netlist of release 1.0, the first
 two on 4 cores, the third on 8 and the fourth on 6. In the first, the drivers
 of constant port bits were released after the floorplan like the others, and
 repair removed one of them (bit 260 of the decimator's current-line output,
@@ -143,62 +212,8 @@ netlist still had loads and no driver. A repeat of the third run, stopped
 after placement, showed why: the placer kept its timing repairs and copied the
 drivers of six bits of the context table inside the sequencer, which left
 loads of each without a driver at the top level. The fourth run keeps no
-placer repair and copies no gate (section 2.1), and its routed netlist is
-proved (section 3.3). The table below gives the figures of the last two, read
-by ``layout/pnr_summary.py`` from the flow's final metrics and reports, with
-the timing taken from extracted parasitics. The target of every slack is
-0 ps or more and the target of the router violations is 0.
-
-======================================== ================ ================
-Figure                                   Fourth run       Third run
-======================================== ================ ================
-Die area                                 518,854 um2      518,854 um2
-Core area                                490,041 um2      490,041 um2
-Cell area                                206,057 um2      206,521 um2
-Macro area                               74,623 um2       74,623 um2
-Utilisation of the core                  42.0%            42.1%
-Macros                                   120              120
-Hold buffers, clock tree stage           1,936            2,770
-Hold buffers, global route stage         5,612            6,437
-Setup worst slack, WC                    +150.2 ps        +149.6 ps
-Setup worst slack, BC                    +371.3 ps        +361.6 ps
-Hold worst slack, WC                     +46.7 ps         +33.2 ps
-Hold worst slack, BC                     +13.8 ps         +13.1 ps
-Setup and hold violations                0                0
-Router violations                        0                0
-Antenna violations                       0                0
-Wall time                                3,405 s          1,744 s
-Measured by                              ``make pnr``     ``make pnr``
-======================================== ================ ================
-
-After the clock tree the setup slack was -143.6 ps in the fourth run, on the
-output TVALID, and timing repair at global route made it positive
-(+68.4 ps before extraction). The machine ran other jobs during the fourth
-run, so its wall time is longer than that of an idle machine.
-
-2.3 Worst Paths
----------------
-
-The table below gives the worst path of each check and corner, from the
-final reports (``6_setup_WC.rpt`` and the three others) of the fourth run.
-
-===== ====== ========== ================================ ======================================================================================
-Check Corner Slack      Start point                      End point
-===== ====== ========== ================================ ======================================================================================
-setup WC     +150.17 ps ``i_apb_psel``                   ``o_apb_prdata[26]``
-setup BC     +371.31 ps ``i_rst_n``                      ``o_m_axis_tvalid``
-hold  WC     +46.73 ps  ``u_fine/u_search.arr_tag_r[9]`` ``u_fine/u_search.u_array/ctl_r[0][9]``
-hold  BC     +13.85 ps  ``u_linebuf/ram_req_r[39]``      ``u_linebuf/u_ram.g_macro.g_row[0].g_col[0].g_256x256.u_macro``
-===== ====== ========== ================================ ======================================================================================
-
-The worst setup paths are port-to-port paths. At WC the APB select runs
-through the register read multiplexer to the read data, which the
-specification makes valid in the access phase without a wait state. At BC
-the reset runs to the output TVALID, which must be low in the cycle in which
-the reset is sampled.
-
-2.4 Earlier Runs
-----------------
+placer repair and copies no gate (section 2.1), and its routed netlist was
+proved.
 
 Four earlier runs laid out the flat netlist of ``make synth-reduced``
 (``make pnr PNR_UNITS=1`` was then the units-kept mode, now the default). The
@@ -255,7 +270,7 @@ module, written from the RTL with the defines of the reduced build, in which
 every register and memory is kept and nothing is optimised. The units that a
 module instantiates are black boxes in its reference and are compared at
 their pins, as are the RAM macros. ``vtnr_top`` is proved in the same way,
-with its 17 units as black boxes. Every module of the netlist is proved and
+with its 18 units as black boxes. Every module of the netlist is proved and
 every black box stands for a module that is proved on its own, so together
 the jobs cover the whole netlist.
 
@@ -296,58 +311,63 @@ border are no longer shared.
 -----------
 
 The table below gives the result of each module of the synthesized netlist of
-section 1 and of the routed netlist of the fourth layout run, with the units
-split as in section 3.1. Both were proved from a copy of this RTL, each module
-against the same reference. The synthesized netlist ran one job at a time and
-the routed one two, each job on one thread with a budget of 4,800 s and 3 GB
-(``EQ_JOBS``, ``EQ_RSS_GB``). The two SAD arrays ran with hints, whose
-synthesis is left out of the wall times. The machine ran other jobs at the
-same time, so the wall times vary with its load.
+section 1 and of the routed netlist of section 2.2, with the units split as in
+section 3.1. Both were proved from a clean copy of this RTL, each module
+against the same reference, two jobs at a time, each job on one thread with a
+budget of 4,800 s and 3 GB (``EQ_JOBS``, ``EQ_RSS_GB``). The two SAD arrays
+ran with hints, whose synthesis is left out of the wall times. The machine ran
+other jobs at the same time, so the wall times vary with its load.
 
 ============================== ======= =========== ===== ============ ========== =====
 Module                         Cells   Synthesized Time  Routed cells Routed     Time
 ============================== ======= =========== ===== ============ ========== =====
-``vtnr_cache``                 209,972 equivalent  261 s 228,729      equivalent 150 s
-``vtnr_composer_refine``       194,846 equivalent  300 s 207,553      equivalent 270 s
-``vtnr_fine``                  111,430 equivalent  78 s  124,158      equivalent 80 s
-``vtnr_coarse``                48,825  equivalent  53 s  54,567       equivalent 52 s
-``vtnr_sad_array`` (fine)      42,752  equivalent  83 s  45,112       equivalent 92 s
-``vtnr_sad_array`` (refine)    42,609  equivalent  86 s  45,243       equivalent 88 s
-``vtnr_warp``                  30,899  equivalent  49 s  39,504       equivalent 55 s
-``vtnr_input_dec``             22,912  equivalent  14 s  24,328       equivalent 16 s
-``vtnr_input_bsum``            17,714  equivalent  14 s  18,537       equivalent 20 s
-``vtnr_dma``                   17,265  equivalent  20 s  19,150       equivalent 18 s
-``vtnr_filter``                15,287  equivalent  9 s   16,470       equivalent 9 s
-``vtnr_seq``                   13,817  equivalent  13 s  14,614       equivalent 14 s
-``vtnr_composer``              9,990   equivalent  10 s  13,825       equivalent 11 s
-``vtnr_field_join``            9,873   equivalent  6 s   10,472       equivalent 7 s
-``vtnr_stats``                 9,093   equivalent  10 s  9,363        equivalent 13 s
-``vtnr_confidence``            8,978   equivalent  7 s   9,662        equivalent 9 s
-``vtnr_input``                 7,882   equivalent  53 s  8,602        equivalent 49 s
-``vtnr_writeout``              6,304   equivalent  13 s  7,256        equivalent 18 s
-``vtnr_field_writer``          6,296   equivalent  6 s   7,095        equivalent 5 s
-``vtnr_composer_load``         6,009   equivalent  3 s   6,510        equivalent 4 s
-``vtnr_emitter``               5,579   equivalent  4 s   5,877        equivalent 5 s
-``vtnr_composer_front``        4,694   equivalent  5 s   4,923        equivalent 5 s
-``vtnr_linebuf``               3,104   equivalent  6 s   4,251        equivalent 7 s
-``vtnr_composer_band``         2,927   equivalent  2 s   3,900        equivalent 3 s
-``vtnr_regs``                  1,310   equivalent  2 s   1,536        equivalent 1 s
-``vtnr_input_slice``           142     equivalent  1 s   185          equivalent 2 s
-``vtnr_top``                   19      equivalent  2 s   6,951        equivalent 2 s
+``vtnr_cache``                 209,404 equivalent  276 s 223,858      equivalent 152 s
+``vtnr_composer_refine``       194,475 equivalent  422 s 208,132      equivalent 341 s
+``vtnr_fine``                  111,923 equivalent  240 s 123,910      equivalent 239 s
+``vtnr_coarse``                65,577  equivalent  68 s  71,175       equivalent 78 s
+``vtnr_sad_array`` (fine)      42,782  equivalent  63 s  45,219       equivalent 107 s
+``vtnr_sad_array`` (refine)    42,592  equivalent  55 s  45,194       equivalent 98 s
+``vtnr_warp``                  30,913  equivalent  22 s  39,190       equivalent 38 s
+``vtnr_input_dec``             22,810  equivalent  8 s   23,865       equivalent 14 s
+``vtnr_input_bsum``            17,718  equivalent  9 s   18,391       equivalent 11 s
+``vtnr_dma``                   17,343  equivalent  9 s   20,385       equivalent 15 s
+``vtnr_filter``                15,435  equivalent  5 s   17,247       equivalent 9 s
+``vtnr_seq``                   14,329  equivalent  5 s   15,170       equivalent 8 s
+``vtnr_spatial``               10,916  equivalent  15 s  12,322       equivalent 23 s
+``vtnr_composer``              10,446  equivalent  5 s   14,156       equivalent 6 s
+``vtnr_field_join``            9,873   equivalent  2 s   10,403       equivalent 3 s
+``vtnr_stats``                 9,152   equivalent  8 s   9,406        equivalent 11 s
+``vtnr_confidence``            8,572   equivalent  4 s   10,207       equivalent 4 s
+``vtnr_input``                 8,114   equivalent  11 s  8,761        equivalent 11 s
+``vtnr_field_writer``          6,295   equivalent  3 s   7,054        equivalent 4 s
+``vtnr_writeout``              6,251   equivalent  19 s  6,906        equivalent 24 s
+``vtnr_composer_load``         6,244   equivalent  3 s   6,804        equivalent 3 s
+``vtnr_emitter``               5,871   equivalent  4 s   6,221        equivalent 4 s
+``vtnr_composer_front``        4,846   equivalent  4 s   5,721        equivalent 3 s
+``vtnr_composer_band``         3,203   equivalent  2 s   4,331        equivalent 2 s
+``vtnr_linebuf``               3,107   equivalent  6 s   4,368        equivalent 4 s
+``vtnr_regs``                  1,436   equivalent  1 s   1,636        equivalent 2 s
+``vtnr_input_slice``           142     equivalent  1 s   152          equivalent 1 s
+``vtnr_top``                   20      equivalent  2 s   4,996        equivalent 2 s
 ============================== ======= =========== ===== ============ ========== =====
 
 Every module of both netlists is proved, so ``make equiv`` passes on this
-RTL, in 24 minutes with its synthesis, and so does
-``make equiv EQ_NETLIST=...`` on the routed netlist, in 11 minutes. Before the
-proof of the routed netlist, 24 top-level nets without a driver were
-connected again (section 3.2). Four carry bits 50, 54, 55 and 63 of the DMA's
-read data, which the composer does not read, and twenty carry bits of the
-context table, each of which four to nine units do not read. Every one was
-driven by the sequencer's or the DMA's output in the netlist that was laid
-out.
+RTL, in 980 s with its synthesis, and so does ``make equiv EQ_NETLIST=...``
+on the routed netlist, in 687 s. Before the proof of the routed netlist, 17
+top-level nets without a driver were connected again (section 3.2). Sixteen
+carry bits of the context table, each of which 4 to 10 units do not read,
+and one carries bit 255 of the DMA's read data, which the composer does not
+read. Every one was driven by the sequencer's or the DMA's output in the
+netlist that was laid out.
 
-The three earlier runs were refused for ``vtnr_top``, and two of them for
-units as well. In the first, bit 260 of the decimator's current-line output
+In release 1.0 the routed netlist was proved after 24 top-level nets without
+a driver were connected again (section 3.2). Four carried bits 50, 54, 55 and
+63 of the DMA's read data, which the composer does not read, and twenty
+carried bits of the context table, each of which four to nine units do not
+read.
+
+Three earlier runs of release 1.0 were refused for ``vtnr_top``, and two
+of them for units as well. In the first, bit 260 of the decimator's current-line output
 had lost its tie and buffer, so ``vtnr_input_dec``, ``vtnr_input`` and
 ``vtnr_top`` were refused (24 of 27 proved). In the second, the output
 ``o_commit_refused`` of ``vtnr_seq`` had no driver. Its only reader outside
@@ -365,7 +385,10 @@ keep the placer's repairs and gate copies out, come from these runs.
 ----------
 
 ``make gate`` runs top-level tests of ``dv/tests/top.list`` on the netlist of
-``make equiv`` in the four-state simulator. The file list is ``dv/tb/tb.f``
+``make equiv`` in the four-state simulator, or on another netlist with the
+units kept, such as the routed one, given as ``GATE_NETLIST``. The fill, tap
+and decap cells of the routed netlist are empty modules of the platform's
+cell models. The file list is ``dv/tb/tb.f``
 with ``rtl/vtnr.f`` replaced by the RTL packages, the RAM models
 ``rtl/vtnr_ram_sp_model.sv`` and ``rtl/vtnr_ram_1r1w_model.sv``, the netlist
 and the platform's cell models (RVT, without timing). Each macro of the
@@ -385,43 +408,65 @@ error, and the check passes.
 4.2 Results
 -----------
 
-The table below gives the test run by ``make gate`` with
-``GATE_TESTS=top_motion_read_error_b16`` on the netlist of section 1, the
-one that was laid out, on one thread. The default list of ``GATE_TESTS``
-adds ``top_motion_accuracy_b16`` and ``top_random_s11``, which were not run
-on this netlist. ``top_random_s11`` passed in an earlier run, on the netlist
-of the RTL before its type changes, in 1,174 s.
+The table below gives the three tests of the default ``GATE_TESTS`` list,
+run by ``make gate`` on the routed netlist of section 2.2
+(``GATE_NETLIST``) and on the synthesized netlist of section 1, from a clean
+copy of this RTL. Each test ran in a call of its own on one thread, three at
+a time on the routed netlist and two at a time on the synthesized one.
 
-=============================== ====== ============================ ========= ==========
-Test                            Result Figures                      Edges     Wall time
-                                                                    checked
-=============================== ====== ============================ ========= ==========
-``top_motion_read_error_b16``   pass   96x96, read errors in frames 122,908   630 s
-                                       5 to 7, 9 frames
-=============================== ====== ============================ ========= ==========
+=============================== =========== ====== ============================== ========= ==========
+Test                            Netlist     Result Figures                        Edges     Wall time
+                                                                                  checked
+=============================== =========== ====== ============================== ========= ==========
+``top_motion_accuracy_b16``     routed      fail   128x96, 11 frames, 89.1% of    145,218   1,010 s
+                                                   350 blocks within a quarter
+                                                   pixel (target 95%)
+``top_motion_accuracy_b16``     synthesized fail   as above                       145,218   773 s
+``top_random_s11``              routed      pass   232x72 filter on, 64x64 off,   207,598   1,584 s
+                                                   8 frames
+``top_random_s11``              synthesized pass   232x72 filter on, 64x64 off,   207,598   1,131 s
+                                                   8 frames
+``top_motion_read_error_b16``   routed      pass   96x96, read errors in frames   122,640   929 s
+                                                   5 to 7, 9 frames
+``top_motion_read_error_b16``   synthesized pass   as above                       122,640   879 s
+=============================== =========== ====== ============================== ========= ==========
 
-The check of section 4.1 found every control output known at every edge
-after reset. The machine ran other jobs at the same time, so the wall time is
-longer than that of an idle machine.
+Every frame of every test matched the reference model, and the check of
+section 4.1 found every control output known at every edge after reset.
+``top_motion_accuracy_b16`` misses its accuracy target on both netlists. A
+run of the RTL in the same simulator, with the same seed and the reduced
+build's defines, gives the same 89.1%, so the netlists act as the RTL does.
+The testbench draws the spatial filter's register settings of the test in
+the simulator (STRENGTH 61, THRESHOLD 37 and GAIN 0 with the filter off in
+this run), and the draw also changes the test's scene. The model's own
+vectors put only 312 of the 350 blocks within a quarter pixel in this run,
+so the scene is harder for any design that runs it. The two-state runs of ``make test`` draw other settings, and the test is not
+listed among their failures. The machine ran other jobs at the same time, so
+the wall times are longer than those of an idle machine.
 
 5 Known Issues and Limits
 =========================
 
 The list below gives the open issues and limits of these targets.
 
-* The routed netlist is proved with 24 top-level connections to unit input
+* The routed netlist is proved with 17 top-level connections to unit input
   bits that no cell reads restored first (sections 3.2 and 3.3). The router
   writes these nets without a driver, and the proof covers the netlist with
   them connected as in the netlist that was laid out.
 * The placer keeps none of its timing repairs and timing repair copies no
   gate (section 2.1), which gives up some of the timing that these repairs
   could win.
-* The layout is of the reduced build. The full build (414 macros) has not
+* The layout is of the reduced build. The full build (478 macros) has not
   been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
 * The worst setup paths are combinational paths between ports, the APB read
-  data from the select and enable inputs. They depend on where the pins are
-  placed. After the clock tree the worst setup path missed by 143.6 ps in the
-  fourth run before repair at global route.
+  data from the select and enable inputs, and the reset's paths to the
+  valid outputs and ``o_s_axis_tready``. They depend on where the pins are
+  placed, and the pin placer does not keep the APB pins together. In the run
+  of this RTL three read data bits were placed on the far edge of the die,
+  and their path, which missed by 356.0 ps by the global route's parasitics
+  after repair, met by 19.3 ps after extraction (section 2.2). The next run
+  may place them worse. Keeping the APB pins in one group at pin placement
+  (``layout/pins.tcl``) has not been tried.
 * The minimum port delays are taken from the clock pin of
   ``u_regs.slverr_r``, which stands for the far side's clock. A port whose
   far flip-flop is clocked earlier than this pin is checked optimistically
@@ -432,10 +477,14 @@ The list below gives the open issues and limits of these targets.
   the unit reads, are held through layout, so they are never sized.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
-* Detailed routing of the reduced netlist needs about 11 GB.
-* The gate-level runs use the synthesized netlist, not the routed one, and
-  run without timing. The macro views return the RAM models' data, so they
-  do not show the undefined read data that the real macros give after an
-  idle cycle.
+* Detailed routing of the reduced netlist needs about 12 GB.
+* ``top_motion_accuracy_b16``, one of the three default gate-level tests,
+  fails its accuracy target in the four-state simulator (89.1% against
+  95%) on the synthesized and routed netlists and on the RTL alike, with
+  every frame matching the model (section 4.2). The model's own vectors
+  reach only 312 of the 350 blocks on the scene drawn there.
+* The gate-level runs are without timing. The macro views return the RAM
+  models' data, so they do not show the undefined read data that the real
+  macros give after an idle cycle.
 * The targets read the work tree by default, so they must be run again on
   later revisions.

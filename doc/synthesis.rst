@@ -193,7 +193,7 @@ Start point                          End point                             Loads
 ``i_m_axis_tready``                  line store macros' ``raddr_in``       231, 225, -1771.0 ps store read address registered
                                      (384 pins)                            64
 ``u_spatial.u_window.window_out_r``  ``u_spatial.u_shape.s1_dirsum_r``     80, 50,   -356.4 ps  horizontal clamp decoded into one-hot
-                                                                           32, 31              selects a stage early
+                                                                           32, 31               selects a stage early
 ``i_ctx_table``                      ``u_spatial.u_shape.s9_blend_prod_r`` 7, 13, 12 -262.8 ps  each context setting copied a stage
                                                                                                 ahead of its multiply
 ==================================== ===================================== ========= ========== ======================================
@@ -284,8 +284,9 @@ unbuffered results of one run do not bound those of another.
   which the reset is sampled. The estimate names the path from ``i_rst_n``
   to ``o_m_axis_tvalid`` as its latest (+6.5 ps). After the port buffer it
   passes a reset inverter of 15 loads and four gates of the spatial filter's
-  output select. The layout's timing of these paths is given in
-  ``doc/layout.rst`` section 2.3.
+  output select. Layout meets the paths to ``o_s_axis_tready`` and
+  ``o_m_axis_tvalid`` with +66.1 ps and +68.7 ps at WC
+  (``doc/layout.rst`` section 2.3).
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.
