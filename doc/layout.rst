@@ -441,7 +441,9 @@ the simulator (STRENGTH 61, THRESHOLD 37 and GAIN 0 with the filter off in
 this run), and the draw also changes the test's scene. The model's own
 vectors put only 312 of the 350 blocks within a quarter pixel in this run,
 so the scene is harder for any design that runs it. The two-state runs of ``make test`` draw other settings, and the test is not
-listed among their failures. The machine ran other jobs at the same time, so
+listed among their failures. The testbench now draws the filter's settings
+from a generator of their own, and with it ``top_motion_accuracy_b16``
+passes on the routed netlist (96.9%, 145,549 edges checked, 635 s). The machine ran other jobs at the same time, so
 the wall times are longer than those of an idle machine.
 
 5 Known Issues and Limits
@@ -478,11 +480,11 @@ The list below gives the open issues and limits of these targets.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
 * Detailed routing of the reduced netlist needs about 12 GB.
-* ``top_motion_accuracy_b16``, one of the three default gate-level tests,
-  fails its accuracy target in the four-state simulator (89.1% against
-  95%) on the synthesized and routed netlists and on the RTL alike, with
-  every frame matching the model (section 4.2). The model's own vectors
-  reach only 312 of the 350 blocks on the scene drawn there.
+* With the testbench of the frozen RTL, ``top_motion_accuracy_b16`` fails
+  its accuracy target in the four-state simulator (89.1% against 95%) on
+  the synthesized and routed netlists and on the RTL alike, with every frame
+  matching the model (section 4.2). The later testbench passes it on the
+  routed netlist. The other two default tests were not run again with it.
 * The gate-level runs are without timing. The macro views return the RAM
   models' data, so they do not show the undefined read data that the real
   macros give after an idle cycle.
