@@ -116,7 +116,7 @@ m52 - m55 ``vtnr_spatial.sv``, ``_ctrl``, ``_shape``, ``_window``,     ``spatial
           ``_store``, ``--count 2``
 m56, m57  ``vtnr_emitter.sv``, ``--lines 173:253`` (read requests)     ``top_random_s11``
 m58       ``vtnr_input.sv``, ``--lines 232:232 --classes control``     ``input_inflight_b8``
-m59       ``vtnr_input.sv``, ``--lines 516:528 --classes data``        ``input_inflight_b8``
+m59       ``vtnr_input.sv``, ``--lines 516:528 --classes data``        ``top_slow_write``
 ========= ============================================================ =========================
 
 3 Table
@@ -224,6 +224,18 @@ not build by ``run.py --prune``.
 
 5 Results
 =========
+
+The rows ``m50`` to ``m59`` were run on their own with ``run.py --only`` on
+this RTL. Eight were killed, most by the assertions of the changed modules.
+m52 survived and is waived as equivalent: it sets the reset value of the
+spatial filter's ``wr_row_r``, which is read only while ``wr_busy_r`` is set,
+and the start of frame that sets ``wr_busy_r`` loads it with zero. m59 (the
+input's line-ring check held true) survived ``input_inflight_b8`` and
+``top_aw_hold``, where the in-flight limit binds first, and is killed by
+``top_slow_write`` (assertion ``a_ring_limit``), which its row now names. The
+verdicts of the whole table on this RTL come from ``make mutants`` in CI.
+The paragraphs below give the last full run, on release 1.0.
+
 
 The table below gives the verdicts of ``make mutants`` in a run of
 ``.ci/run`` on a clean clone of this RTL, with eight jobs. Of the 38 rows, 37
