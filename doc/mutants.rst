@@ -233,8 +233,13 @@ and the start of frame that sets ``wr_busy_r`` loads it with zero. m59 (the
 input's line-ring check held true) survived ``input_inflight_b8`` and
 ``top_aw_hold``, where the in-flight limit binds first, and is killed by
 ``top_slow_write`` (assertion ``a_ring_limit``), which its row now names. The
-verdicts of the whole table on this RTL come from ``make mutants`` in CI.
-The paragraphs below give the last full run, on release 1.0.
+The rows ``m02`` to ``m49`` were also run on this RTL with ``run.py
+--only``: every row but two was killed. m49 survived as waived, and m35 (the
+coarse band's busy branch inverted) now passed ``coarse_random_s1``, whose
+stimulus changed with the sub-sample centre. It hangs the band under
+``coarse_random_s2``, where the bench's cycle watchdog kills it, and under
+``top_random_s11``, so its row now names ``coarse_random_s2``. The
+paragraphs below give the last full run, on release 1.0.
 
 
 The table below gives the verdicts of ``make mutants`` in a run of
