@@ -105,6 +105,9 @@ package vtnr_pkg;
   localparam int unsigned MAX_RANGE = 16;
   localparam int unsigned COARSE_W = 3;  // signed decimated pixels, -4 to 4
   localparam int unsigned MAX_COARSE = 4;  // ceil(MAX_RANGE / 4)
+  localparam int unsigned PENALTY_W = 8;
+  localparam logic [PENALTY_W-1:0] PENALTY_RESET = PENALTY_W'(0);
+  localparam int unsigned LEVEL_W = PIXEL_W + 1;  // signed block level offset
 
   // absolute-difference arrays of the fine estimator and the composer
   localparam int unsigned SAD_UNITS = 64;
@@ -183,6 +186,13 @@ package vtnr_pkg;
   localparam int unsigned EV_CONFIG_ERR = 5;
   localparam int unsigned EV_STATS_READY = 6;
 
+  // steered-angle compounding
+  localparam int unsigned TUSER_IN_W = 4;  // start of frame and steering index
+  localparam int unsigned STEER_W = 3;
+  localparam int unsigned ANGLES_W = 3;
+  localparam int unsigned MAX_ANGLES = 5;
+  localparam int unsigned MEAN_SUM_W = PIXEL_W + 3;  // five samples
+
   localparam logic [31:0] BLOCK_ID = 32'h5654_4E52;  // "VTNR"
   localparam logic [31:0] BLOCK_VERSION = 32'h0001_0100;
 
@@ -227,12 +237,13 @@ package vtnr_pkg;
     logic [2:0]                       hist_depth;    // 1 to 5
     logic [7:0]                       excl_mult;     // unsigned, 4 fraction bits
     logic [7:0]                       cut_fraction;  // over 256
-    logic [7:0]                       penalty;
+    logic [PENALTY_W-1:0]             penalty;
     logic [8:0]                       weight;        // 0 to 256
     logic                             sp_enable;     // spatial filter on
     logic [8:0]                       sp_strength;   // 0 to 256
     logic [SP_THRESHOLD_W-1:0]        sp_threshold;  // sample units
     logic [SP_GAIN_W-1:0]             sp_gain;       // unsigned, 4 fraction bits
+    logic [ANGLES_W-1:0]              angles;        // K, 1 to 5
     logic [NUM_SLOTS-1:0][PAGE_W-1:0] slot_base;
   } cfg_t;
 
@@ -258,6 +269,7 @@ package vtnr_pkg;
   typedef struct packed {
     logic                            valid;
     logic [FRAME_W-1:0]              frame;      // frame sequence number
+    logic [STEER_W-1:0]              steer;      // steering index from TUSER
     cfg_t                            cfg;
     geom_t                           geom;
     logic [SLOT_W-1:0]               slot;       // slot this frame is written to

@@ -86,7 +86,8 @@ module vtnr_regs
   localparam logic [2:0] RESET_HISTORY = 3'd5;
   localparam logic [7:0] RESET_EXCL_MULT = 8'd48;
   localparam logic [7:0] RESET_CUT_FRACTION = 8'd128;
-  localparam logic [7:0] RESET_PENALTY = 8'd0;
+  localparam logic [PENALTY_W-1:0] RESET_PENALTY = PENALTY_RESET;
+  localparam logic [ANGLES_W-1:0] RESET_ANGLES = ANGLES_W'(1);
   localparam logic [8:0] RESET_WEIGHT = 9'd256;
   localparam logic RESET_SP_ENABLE = 1'b0;
   localparam logic [8:0] RESET_SP_STRENGTH = 9'd256;
@@ -336,6 +337,7 @@ module vtnr_regs
       cfg_r.sp_strength  <= RESET_SP_STRENGTH;
       cfg_r.sp_threshold <= RESET_SP_THRESHOLD;
       cfg_r.sp_gain      <= RESET_SP_GAIN;
+      cfg_r.angles       <= RESET_ANGLES;
       cfg_r.slot_base    <= '0;
     end else begin
       cfg_r <= cfg_nxt;
