@@ -9,16 +9,17 @@ module vtnr_input
     input logic i_rst_n,
 
     // AXI4-Stream video in
-    input  logic               i_s_tvalid,
-    output logic               o_s_tready,
-    input  logic [PIXEL_W-1:0] i_s_tdata,
-    input  logic               i_s_tuser,
-    input  logic               i_s_tlast,
+    input  logic                  i_s_tvalid,
+    output logic                  o_s_tready,
+    input  logic [   PIXEL_W-1:0] i_s_tdata,
+    input  logic [TUSER_IN_W-1:0] i_s_tuser,
+    input  logic                  i_s_tlast,
 
     // sequencer
     input  logic               i_enable,
     input  logic               i_cfg_ready,
     output logic               o_sof_req,
+    output logic [STEER_W-1:0] o_sof_steer,
     input  logic               i_sof_grant,
     input  logic [  CTX_W-1:0] i_sof_ctx,
     input  ctx_t [NUM_CTX-1:0] i_ctx_table,
@@ -259,23 +260,24 @@ module vtnr_input
   // ===========================================================================
 
   vtnr_input_slice u_slice (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_s_tvalid(i_s_tvalid),
-      .o_s_tready(o_s_tready),
-      .i_s_tdata (i_s_tdata),
-      .i_s_tuser (i_s_tuser),
-      .i_s_tlast (i_s_tlast),
-      .i_idle    (state_r == S_IDLE),
-      .i_start_ok(i_enable && i_cfg_ready),
-      .i_idle_nxt(state_nxt == S_IDLE),
-      .i_open_nxt(state_nxt inside {S_FRAME, S_DROP}),
-      .o_valid   (beat_valid),
-      .i_take    (take),
-      .o_user    (beat_user),
-      .o_last    (beat_last),
-      .o_data    (beat_data),
-      .o_sof_seen(sof_seen)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_s_tvalid (i_s_tvalid),
+      .o_s_tready (o_s_tready),
+      .i_s_tdata  (i_s_tdata),
+      .i_s_tuser  (i_s_tuser),
+      .i_s_tlast  (i_s_tlast),
+      .i_idle     (state_r == S_IDLE),
+      .i_start_ok (i_enable && i_cfg_ready),
+      .i_idle_nxt (state_nxt == S_IDLE),
+      .i_open_nxt (state_nxt inside {S_FRAME, S_DROP}),
+      .o_valid    (beat_valid),
+      .i_take     (take),
+      .o_user     (beat_user),
+      .o_last     (beat_last),
+      .o_data     (beat_data),
+      .o_sof_seen (sof_seen),
+      .o_sof_steer(o_sof_steer)
   );
 
   // ===========================================================================
@@ -775,6 +777,10 @@ module vtnr_input
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof_grant |-> o_sof_req);
   a_sof_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sof_req |-> sof_seen);
+  a_sof_steer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sof_req && !i_sof_grant |=> $stable(
+      o_sof_steer
+  ));
   a_tready_between_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_IDLE) && !(i_enable && i_cfg_ready) |-> !o_s_tready);

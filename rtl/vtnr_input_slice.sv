@@ -9,11 +9,11 @@ module vtnr_input_slice
     input logic i_rst_n,
 
     // AXI4-Stream video in
-    input  logic               i_s_tvalid,
-    output logic               o_s_tready,
-    input  logic [PIXEL_W-1:0] i_s_tdata,
-    input  logic               i_s_tuser,
-    input  logic               i_s_tlast,
+    input  logic                  i_s_tvalid,
+    output logic                  o_s_tready,
+    input  logic [   PIXEL_W-1:0] i_s_tdata,
+    input  logic [TUSER_IN_W-1:0] i_s_tuser,
+    input  logic                  i_s_tlast,
 
     // input stage
     input  logic               i_idle,
@@ -25,10 +25,12 @@ module vtnr_input_slice
     output logic               o_user,
     output logic               o_last,
     output logic [PIXEL_W-1:0] o_data,
-    output logic               o_sof_seen
+    output logic               o_sof_seen,
+    output logic [STEER_W-1:0] o_sof_steer
 );
 
   typedef struct packed {
+    logic [STEER_W-1:0] steer;
     logic               user;
     logic               last;
     logic [PIXEL_W-1:0] data;
@@ -38,31 +40,33 @@ module vtnr_input_slice
   // Declarations
   // ===========================================================================
 
-  beat_t port_beat;
-  logic  port_take;
-  beat_t head_r;
-  beat_t head_nxt;
-  logic  head_valid_r;
-  logic  head_valid_nxt;
-  beat_t spare_r;
-  beat_t spare_nxt;
-  logic  spare_valid_r;
-  logic  spare_valid_nxt;
-  logic  pop;
-  logic  port_ready_r;
-  logic  port_ready_nxt;
-  logic  peek_valid_r;
-  logic  peek_user_r;
+  beat_t               port_beat;
+  logic                port_take;
+  beat_t               head_r;
+  beat_t               head_nxt;
+  logic                head_valid_r;
+  logic                head_valid_nxt;
+  beat_t               spare_r;
+  beat_t               spare_nxt;
+  logic                spare_valid_r;
+  logic                spare_valid_nxt;
+  logic                pop;
+  logic                port_ready_r;
+  logic                port_ready_nxt;
+  logic                peek_valid_r;
+  logic                peek_user_r;
+  logic  [STEER_W-1:0] peek_steer_r;
 
   // ===========================================================================
   // Head and spare entries
   // ===========================================================================
 
-  assign port_beat.user = i_s_tuser;
-  assign port_beat.last = i_s_tlast;
-  assign port_beat.data = i_s_tdata;
-  assign port_take      = i_s_tvalid && o_s_tready;
-  assign pop            = head_valid_r && i_take;
+  assign port_beat.steer = i_s_tuser[TUSER_IN_W-1:1];
+  assign port_beat.user  = i_s_tuser[0];
+  assign port_beat.last  = i_s_tlast;
+  assign port_beat.data  = i_s_tdata;
+  assign port_take       = i_s_tvalid && o_s_tready;
+  assign pop             = head_valid_r && i_take;
 
   always_comb begin
     head_nxt        = head_r;
@@ -104,7 +108,7 @@ module vtnr_input_slice
   assign port_ready_nxt = !spare_valid_nxt
                        && !(head_valid_nxt && (head_nxt.user || head_nxt.last))
                        && (i_open_nxt
-                           || (i_idle_nxt && i_s_tvalid && !port_take && !i_s_tuser));
+                           || (i_idle_nxt && i_s_tvalid && !port_take && !i_s_tuser[0]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,12 +117,14 @@ module vtnr_input_slice
       port_ready_r  <= 1'b0;
       peek_valid_r  <= 1'b0;
       peek_user_r   <= 1'b0;
+      peek_steer_r  <= '0;
     end else begin
       head_valid_r  <= head_valid_nxt;
       spare_valid_r <= spare_valid_nxt;
       port_ready_r  <= port_ready_nxt;
       peek_valid_r  <= i_s_tvalid && !port_take;
-      peek_user_r   <= i_s_tuser;
+      peek_user_r   <= i_s_tuser[0];
+      peek_steer_r  <= i_s_tuser[TUSER_IN_W-1:1];
     end
   end
 
@@ -137,6 +143,7 @@ module vtnr_input_slice
 
   // start of frame in the slice, or waiting at the port
   assign o_sof_seen = head_valid_r ? head_r.user : (peek_valid_r && peek_user_r);
+  assign o_sof_steer = head_valid_r ? head_r.steer : peek_steer_r;
 
   // ===========================================================================
   // Assertions
@@ -145,7 +152,7 @@ module vtnr_input_slice
 `ifndef SYNTHESIS
   a_port_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    peek_valid_r |-> i_s_tvalid && (i_s_tuser == peek_user_r));
+    peek_valid_r |-> i_s_tvalid && (i_s_tuser == {peek_steer_r, peek_user_r}));
   a_idle_take_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_idle && o_s_tready |-> peek_valid_r && !peek_user_r);

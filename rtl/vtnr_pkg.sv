@@ -177,7 +177,7 @@ package vtnr_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
-  localparam int unsigned NUM_EVENTS = 7;
+  localparam int unsigned NUM_EVENTS = 8;
   localparam int unsigned EV_FRAME_DONE = 0;
   localparam int unsigned EV_SCENE_CUT = 1;
   localparam int unsigned EV_LENGTH_ERR = 2;
@@ -185,6 +185,7 @@ package vtnr_pkg;
   localparam int unsigned EV_WRITE_ERR = 4;
   localparam int unsigned EV_CONFIG_ERR = 5;
   localparam int unsigned EV_STATS_READY = 6;
+  localparam int unsigned EV_ANGLE_ERR = 7;
 
   // steered-angle compounding
   localparam int unsigned TUSER_IN_W = 4;  // start of frame and steering index

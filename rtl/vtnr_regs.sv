@@ -216,7 +216,9 @@ module vtnr_regs
         REG_SIZE:         read_value = {3'd0, cfg_r.height, 3'd0, cfg_r.width};
         REG_FORMAT: begin
           read_value = {
-            13'd0,
+            9'd0,
+            cfg_r.angles,
+            1'd0,
             cfg_r.hist_depth,
             3'd0,
             cfg_r.search_range,
@@ -298,6 +300,7 @@ module vtnr_regs
             cfg_nxt.block16      = write_value[4];
             cfg_nxt.search_range = write_value[12:8];
             cfg_nxt.hist_depth   = write_value[18:16];
+            cfg_nxt.angles       = write_value[22:20];
           end
           REG_FILTER: begin
             cfg_nxt.excl_mult    = write_value[7:0];

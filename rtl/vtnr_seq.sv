@@ -23,18 +23,19 @@ module vtnr_seq
     output err_info_t                  o_write_err_info,
 
     // input stage
-    input  logic             i_sof_req,
-    output logic             o_sof_grant,
-    output logic [CTX_W-1:0] o_sof_ctx,
-    input  logic             i_frame_end,
-    input  logic [CTX_W-1:0] i_frame_end_ctx,
-    input  logic             i_frame_malformed,
-    input  logic             i_extra_lines,
-    input  logic             i_row_done,
-    input  row_t             i_row,
-    input  logic             i_bsum_valid,
-    output logic             o_bsum_ready,
-    input  logic [SUM_W-1:0] i_bsum,
+    input  logic               i_sof_req,
+    input  logic [STEER_W-1:0] i_sof_steer,
+    output logic               o_sof_grant,
+    output logic [  CTX_W-1:0] o_sof_ctx,
+    input  logic               i_frame_end,
+    input  logic [  CTX_W-1:0] i_frame_end_ctx,
+    input  logic               i_frame_malformed,
+    input  logic               i_extra_lines,
+    input  logic               i_row_done,
+    input  row_t               i_row,
+    input  logic               i_bsum_valid,
+    output logic               o_bsum_ready,
+    input  logic [  SUM_W-1:0] i_bsum,
 
     // block scheduler
     output logic  o_desc_valid,
@@ -424,6 +425,7 @@ module vtnr_seq
     new_ctx          = '0;
     new_ctx.valid    = 1'b1;
     new_ctx.frame    = frame_count_r;
+    new_ctx.steer    = i_sof_steer;
     new_ctx.cfg      = committed_cfg_r;
     new_ctx.geom     = committed_geom_r;
     new_ctx.slot     = next_slot_r;

@@ -64,6 +64,7 @@ module vtnr_seq_check
       && (cfg_r.search_range >= RANGE_W'(MIN_RANGE))
       && (cfg_r.search_range <= RANGE_W'(MAX_RANGE))
       && (cfg_r.hist_depth != 3'd0) && (cfg_r.hist_depth <= 3'(MAX_HISTORY))
+      && (cfg_r.angles != '0) && (cfg_r.angles <= ANGLES_W'(MAX_ANGLES))
       && (cfg_r.weight <= 9'(MAX_WEIGHT)) && (cfg_r.sp_strength <= 9'(MAX_STRENGTH));
   end
 

@@ -9,7 +9,8 @@ module vtnr_stats
     input logic i_rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the frame number, depth, block size and reference flags are used.
+    // Only the frame number, steering index, K, depth, block size and
+    // reference flags are used.
     input ctx_t [NUM_CTX-1:0] i_ctx_table,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -42,6 +43,7 @@ module vtnr_stats
   localparam int unsigned WORD_MEAN = 68;
   localparam int unsigned WORD_FRAME = 69;
   localparam int unsigned WORD_COUNTED = 70;
+  localparam int unsigned WORD_ANGLE = 71;
 
   // blocks of the largest frame at 8x8
   localparam int unsigned COUNT_W = $clog2((MAX_WIDTH / 8) * (MAX_HEIGHT / 8) + 1);
@@ -142,6 +144,8 @@ module vtnr_stats
   logic signed [  VSUM_W-1:0]              fill_sum_y_r;
   logic                                    fill_cut_r;
   logic        [ FRAME_W-1:0]              fill_frame_r;
+  logic        [ STEER_W-1:0]              fill_steer_r;
+  logic        [ANGLES_W-1:0]              fill_angles_r;
   logic        [ NUM_CTX-1:0]              cut_r;
   logic                                    accumulate;
   logic                                    swap;
@@ -159,13 +163,15 @@ module vtnr_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || swap) begin
-      fill_hist_r  <= '0;
-      fill_excl_r  <= '0;
-      fill_count_r <= '0;
-      fill_sum_x_r <= '0;
-      fill_sum_y_r <= '0;
-      fill_cut_r   <= 1'b0;
-      fill_frame_r <= '0;
+      fill_hist_r   <= '0;
+      fill_excl_r   <= '0;
+      fill_count_r  <= '0;
+      fill_sum_x_r  <= '0;
+      fill_sum_y_r  <= '0;
+      fill_cut_r    <= 1'b0;
+      fill_frame_r  <= '0;
+      fill_steer_r  <= '0;
+      fill_angles_r <= '0;
     end else if (accumulate) begin
       for (int b = 0; b < BINS; b++) begin
         if (s2_counted_r && (s2_bin_r == BIN_W'(b))) begin
@@ -183,8 +189,10 @@ module vtnr_stats
         fill_sum_y_r <= fill_sum_y_r + VSUM_W'(s2_vec_r.y);
       end
       if (s2_frame_last_r) begin
-        fill_cut_r   <= cut_r[s2_ctx_r];
-        fill_frame_r <= i_ctx_table[s2_ctx_r].frame;
+        fill_cut_r    <= cut_r[s2_ctx_r];
+        fill_frame_r  <= i_ctx_table[s2_ctx_r].frame;
+        fill_steer_r  <= i_ctx_table[s2_ctx_r].steer;
+        fill_angles_r <= i_ctx_table[s2_ctx_r].cfg.angles;
       end
     end
   end
@@ -265,6 +273,8 @@ module vtnr_stats
   logic [        31:0]              read_mean_r;
   logic                             read_cut_r;
   logic [ FRAME_W-1:0]              read_frame_r;
+  logic [ STEER_W-1:0]              read_steer_r;
+  logic [ANGLES_W-1:0]              read_angles_r;
   logic                             event_r;
 
   assign swap = div_busy_r && (div_step_r == STEP_W'(1));
@@ -293,22 +303,26 @@ module vtnr_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_hist_r  <= '0;
-      read_excl_r  <= '0;
-      read_count_r <= '0;
-      read_mean_r  <= '0;
-      read_cut_r   <= 1'b0;
-      read_frame_r <= '0;
-      event_r      <= 1'b0;
+      read_hist_r   <= '0;
+      read_excl_r   <= '0;
+      read_count_r  <= '0;
+      read_mean_r   <= '0;
+      read_cut_r    <= 1'b0;
+      read_frame_r  <= '0;
+      read_steer_r  <= '0;
+      read_angles_r <= '0;
+      event_r       <= 1'b0;
     end else begin
       event_r <= swap;
       if (swap) begin
-        read_hist_r  <= fill_hist_r;
-        read_excl_r  <= fill_excl_r;
+        read_hist_r <= fill_hist_r;
+        read_excl_r <= fill_excl_r;
         read_count_r <= fill_count_r;
-        read_mean_r  <= {last_mean[1], last_mean[0]};
-        read_cut_r   <= fill_cut_r;
+        read_mean_r <= {last_mean[1], last_mean[0]};
+        read_cut_r <= fill_cut_r;
         read_frame_r <= fill_frame_r;
+        read_steer_r <= fill_steer_r;
+        read_angles_r <= fill_angles_r;
       end
     end
   end
@@ -334,6 +348,7 @@ module vtnr_stats
         WORD_MEAN:    word = read_mean_r;
         WORD_FRAME:   word = {read_frame_r, 15'd0, read_cut_r};
         WORD_COUNTED: word = 32'(read_count_r);
+        WORD_ANGLE:   word = {25'd0, read_angles_r, 1'b0, read_steer_r};
         default:      word = '0;
       endcase
     end

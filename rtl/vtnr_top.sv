@@ -9,11 +9,11 @@ module vtnr_top
     input logic i_rst_n,
 
     // AXI4-Stream video in
-    input  logic               i_s_axis_tvalid,
-    output logic               o_s_axis_tready,
-    input  logic [PIXEL_W-1:0] i_s_axis_tdata,
-    input  logic               i_s_axis_tuser,
-    input  logic               i_s_axis_tlast,
+    input  logic                  i_s_axis_tvalid,
+    output logic                  o_s_axis_tready,
+    input  logic [   PIXEL_W-1:0] i_s_axis_tdata,
+    input  logic [TUSER_IN_W-1:0] i_s_axis_tuser,
+    input  logic                  i_s_axis_tlast,
 
     // AXI4-Stream video out
     output logic               o_m_axis_tvalid,
@@ -107,6 +107,7 @@ module vtnr_top
 
   // input stage
   logic                                      sof_req;
+  logic         [   STEER_W-1:0]             sof_steer;
   logic                                      sof_grant;
   logic         [     CTX_W-1:0]             sof_ctx;
   logic                                      frame_end;
@@ -276,6 +277,7 @@ module vtnr_top
       .o_read_err_info     (read_err_info),
       .o_write_err_info    (write_err_info),
       .i_sof_req           (sof_req),
+      .i_sof_steer         (sof_steer),
       .o_sof_grant         (sof_grant),
       .o_sof_ctx           (sof_ctx),
       .i_frame_end         (frame_end),
@@ -393,6 +395,7 @@ module vtnr_top
       .i_enable         (enable),
       .i_cfg_ready      (commit_pending || active),
       .o_sof_req        (sof_req),
+      .o_sof_steer      (sof_steer),
       .i_sof_grant      (sof_grant),
       .i_sof_ctx        (sof_ctx),
       .i_ctx_table      (ctx_table),

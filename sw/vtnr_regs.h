@@ -78,8 +78,10 @@
 #define VTNR_EV_CONFIG_ERR_MASK         0x00000020u
 #define VTNR_EV_STATS_READY_SHIFT       6u
 #define VTNR_EV_STATS_READY_MASK        0x00000040u
+#define VTNR_EV_ANGLE_ERR_SHIFT         7u
+#define VTNR_EV_ANGLE_ERR_MASK          0x00000080u
 #define VTNR_EV_ALL_SHIFT               0u
-#define VTNR_EV_ALL_MASK                0x0000007Fu
+#define VTNR_EV_ALL_MASK                0x000000FFu
 
 /* =============================================================================
  * STATE
@@ -135,6 +137,8 @@
 #define VTNR_FORMAT_RANGE_MASK          0x00001F00u
 #define VTNR_FORMAT_HISTORY_SHIFT       16u
 #define VTNR_FORMAT_HISTORY_MASK        0x00070000u
+#define VTNR_FORMAT_ANGLES_SHIFT        20u
+#define VTNR_FORMAT_ANGLES_MASK         0x00700000u
 
 #define VTNR_DEPTH_8                    0u
 #define VTNR_DEPTH_10                   1u
@@ -145,6 +149,8 @@
 #define VTNR_RANGE_MAX                  16u
 #define VTNR_HISTORY_MIN                1u
 #define VTNR_HISTORY_MAX                5u
+#define VTNR_ANGLES_MIN                 1u
+#define VTNR_ANGLES_MAX                 5u
 
 /* =============================================================================
  * FILTER and BLEND
@@ -193,7 +199,7 @@
  * ============================================================================= */
 
 #define VTNR_SIZE_RESET                 0x00400040u
-#define VTNR_FORMAT_RESET               0x00051010u
+#define VTNR_FORMAT_RESET               0x00151010u
 #define VTNR_FILTER_RESET               0x00008030u
 #define VTNR_BLEND_RESET                0x00000100u
 #define VTNR_SPATIAL_RESET              0x01000000u
@@ -210,6 +216,7 @@
 #define VTNR_STATS_MEAN_V1              68u
 #define VTNR_STATS_FRAME                69u
 #define VTNR_STATS_BLOCKS               70u
+#define VTNR_STATS_ANGLE                71u
 
 #define VTNR_STATS_MEAN_X_SHIFT         0u
 #define VTNR_STATS_MEAN_X_MASK          0x0000FFFFu
@@ -219,6 +226,10 @@
 #define VTNR_STATS_FRAME_CUT_MASK       0x00000001u
 #define VTNR_STATS_FRAME_NUMBER_SHIFT   16u
 #define VTNR_STATS_FRAME_NUMBER_MASK    0xFFFF0000u
+#define VTNR_STATS_ANGLE_STEER_SHIFT    0u
+#define VTNR_STATS_ANGLE_STEER_MASK     0x00000007u
+#define VTNR_STATS_ANGLE_K_SHIFT        4u
+#define VTNR_STATS_ANGLE_K_MASK         0x00000070u
 
 /* =============================================================================
  * Field access

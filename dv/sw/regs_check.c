@@ -81,8 +81,9 @@ static const struct field fields[] = {
     FIELD("STATUS",     "WRITE_ERR",       4,  4,   0, "4.2", VTNR_EV_WRITE_ERR),
     FIELD("STATUS",     "CONFIG_ERR",      5,  5,   0, "4.2", VTNR_EV_CONFIG_ERR),
     FIELD("STATUS",     "STATS_READY",     6,  6,   0, "4.2", VTNR_EV_STATS_READY),
+    FIELD("STATUS",     "ANGLE_ERR",       7,  7,   0, "4.2", VTNR_EV_ANGLE_ERR),
 
-    FIELD("IRQ_ENABLE", "IRQ_ENABLE",      6,  0,   0, "4.2", VTNR_EV_ALL),
+    FIELD("IRQ_ENABLE", "IRQ_ENABLE",      7,  0,   0, "4.2", VTNR_EV_ALL),
 
     FIELD("STATE",      "ACTIVE",          0,  0,   0, "4.2", VTNR_STATE_ACTIVE),
     FIELD("STATE",      "COMMIT",          1,  1,   0, "4.2", VTNR_STATE_COMMIT),
@@ -105,6 +106,7 @@ static const struct field fields[] = {
     FIELD("FORMAT",     "BLOCK16",         4,  4,   1, "4.2", VTNR_FORMAT_BLOCK16),
     FIELD("FORMAT",     "RANGE",          12,  8,  16, "4.2", VTNR_FORMAT_RANGE),
     FIELD("FORMAT",     "HISTORY",        18, 16,   5, "4.2", VTNR_FORMAT_HISTORY),
+    FIELD("FORMAT",     "ANGLES",         22, 20,   1, "4.2", VTNR_FORMAT_ANGLES),
 
     FIELD("FILTER",     "EXCL_MULT",       7,  0,  48, "4.2", VTNR_FILTER_EXCL_MULT),
     FIELD("FILTER",     "CUT_FRACTION",   15,  8, 128, "4.2", VTNR_FILTER_CUT_FRACTION),
@@ -125,6 +127,8 @@ static const struct field fields[] = {
     FIELD("STATS[68]",  "MEAN_Y",         31, 16,   0, "8.7", VTNR_STATS_MEAN_Y),
     FIELD("STATS[69]",  "CUT",             0,  0,   0, "8.7", VTNR_STATS_FRAME_CUT),
     FIELD("STATS[69]",  "NUMBER",         31, 16,   0, "8.7", VTNR_STATS_FRAME_NUMBER),
+    FIELD("STATS[71]",  "STEER",           2,  0,   0, "8.7", VTNR_STATS_ANGLE_STEER),
+    FIELD("STATS[71]",  "K",               6,  4,   0, "8.7", VTNR_STATS_ANGLE_K),
 };
 
 #define FIELD_COUNT (sizeof(fields) / sizeof(fields[0]))
@@ -271,7 +275,7 @@ static void check_fields(void)
             if (strcmp(fields[i].reg, "STATUS") == 0)
                 status |= fields[i].header_mask;
         check("IRQ_ENABLE", "all events", VTNR_EV_ALL_MASK, status, "4.2");
-        check("STATUS", "all events", status, field_mask(6, 0), "4.2");
+        check("STATUS", "all events", status, field_mask(7, 0), "4.2");
     }
 }
 
@@ -286,6 +290,9 @@ static void check_access_macros(void)
     check("SIZE",    "HEIGHT get",   VTNR_FIELD_GET(0x1FFF0000u, VTNR_SIZE_HEIGHT), 0x1FFFu, "4.2");
     check("FORMAT",  "RANGE put",    VTNR_FIELD_PUT(16u, VTNR_FORMAT_RANGE), 0x00001000u, "4.2");
     check("FORMAT",  "HISTORY get",  VTNR_FIELD_GET(0x00050000u, VTNR_FORMAT_HISTORY), 5u, "4.2");
+    check("FORMAT",  "ANGLES put",   VTNR_FIELD_PUT(5u, VTNR_FORMAT_ANGLES), 0x00500000u, "4.2");
+    check("STATS",   "K get",        VTNR_FIELD_GET(0x00000035u, VTNR_STATS_ANGLE_K), 3u, "8.7");
+    check("STATS",   "STEER get",    VTNR_FIELD_GET(0x00000035u, VTNR_STATS_ANGLE_STEER), 5u, "8.7");
     check("BLEND",   "WEIGHT put",   VTNR_FIELD_PUT(256u, VTNR_BLEND_WEIGHT), 0x00000100u, "4.2");
     check("VERSION", "MAJOR get",    VTNR_FIELD_GET(0x00010100u, VTNR_VERSION_MAJOR), 1u, "4.2");
     check("VERSION", "MINOR get",    VTNR_FIELD_GET(0x00010100u, VTNR_VERSION_MINOR), 1u, "4.2");
@@ -372,6 +379,8 @@ static void check_encodings(void)
     check("FORMAT", "RANGE maximum",  VTNR_RANGE_MAX, 16u, "5.2");
     check("FORMAT", "HISTORY min",    VTNR_HISTORY_MIN, 1u, "5.2");
     check("FORMAT", "HISTORY max",    VTNR_HISTORY_MAX, 5u, "5.2");
+    check("FORMAT", "ANGLES min",     VTNR_ANGLES_MIN, 1u, "5.2");
+    check("FORMAT", "ANGLES max",     VTNR_ANGLES_MAX, 5u, "5.2");
     check("BLEND",  "WEIGHT maximum", VTNR_BLEND_WEIGHT_MAX, 256u, "5.2");
     check("SPATIAL", "STRENGTH max",  VTNR_SPATIAL_STRENGTH_MAX, 256u, "5.2");
     check("SLOTn",  "alignment",      VTNR_SLOT_ALIGN, 4096u, "4.2");
@@ -381,6 +390,7 @@ static void check_encodings(void)
     check("SIZE",   "HEIGHT max fit", VTNR_FIELD_GET(VTNR_FIELD_PUT(4096u, VTNR_SIZE_HEIGHT), VTNR_SIZE_HEIGHT), 4096u, "5.2");
     check("FORMAT", "RANGE max fit",  VTNR_FIELD_GET(VTNR_FIELD_PUT(16u, VTNR_FORMAT_RANGE), VTNR_FORMAT_RANGE), 16u, "5.2");
     check("FORMAT", "HISTORY fit",    VTNR_FIELD_GET(VTNR_FIELD_PUT(5u, VTNR_FORMAT_HISTORY), VTNR_FORMAT_HISTORY), 5u, "5.2");
+    check("FORMAT", "ANGLES fit",     VTNR_FIELD_GET(VTNR_FIELD_PUT(5u, VTNR_FORMAT_ANGLES), VTNR_FORMAT_ANGLES), 5u, "5.2");
     check("BLEND",  "WEIGHT max fit", VTNR_FIELD_GET(VTNR_FIELD_PUT(256u, VTNR_BLEND_WEIGHT), VTNR_BLEND_WEIGHT), 256u, "5.2");
     check("SPATIAL", "STRENGTH fit",  VTNR_FIELD_GET(VTNR_FIELD_PUT(256u, VTNR_SPATIAL_STRENGTH), VTNR_SPATIAL_STRENGTH), 256u, "5.2");
     check("SPATIAL_EDGE", "THRESHOLD fit", VTNR_FIELD_GET(VTNR_FIELD_PUT(0xFFFFu, VTNR_SPATIAL_EDGE_THRESHOLD), VTNR_SPATIAL_EDGE_THRESHOLD), 0xFFFFu, "4.2");
@@ -395,6 +405,7 @@ static void check_encodings(void)
     check("STATS", "mean v1 word",    VTNR_STATS_MEAN_V1, 68u, "8.7");
     check("STATS", "frame word",      VTNR_STATS_FRAME, 69u, "8.7");
     check("STATS", "blocks word",     VTNR_STATS_BLOCKS, 70u, "8.7");
+    check("STATS", "angle word",      VTNR_STATS_ANGLE, 71u, "8.7");
 }
 
 /* =============================================================================

@@ -137,13 +137,13 @@ task automatic check_irq(string what);
   apb.read(REG_STATUS, status);
   apb.read(REG_IRQ_ENABLE, enables);
   repeat (2) @(posedge clk);
-  if (irq !== |(status[6:0] & enables[6:0]))
+  if (irq !== |(status[7:0] & enables[7:0]))
     vtnr_tb_log::error($sformatf(
                        "%s: interrupt %0b with STATUS 0x%02h and IRQ_ENABLE 0x%02h",
                        what,
                        irq,
-                       status[6:0],
-                       enables[6:0]
+                       status[7:0],
+                       enables[7:0]
                        ));
 endtask
 

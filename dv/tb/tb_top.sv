@@ -87,7 +87,7 @@ module tb_top;
       .i_s_axis_tvalid(s_if.tvalid),
       .o_s_axis_tready(s_if.tready),
       .i_s_axis_tdata (s_if.tdata),
-      .i_s_axis_tuser (s_if.tuser),
+      .i_s_axis_tuser ({s_if.steer, s_if.tuser}),
       .i_s_axis_tlast (s_if.tlast),
       .o_m_axis_tvalid(m_if.tvalid),
       .i_m_axis_tready(m_if.tready),

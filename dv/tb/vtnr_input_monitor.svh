@@ -39,7 +39,7 @@ class vtnr_input_monitor;
 
   function void reset();
     size_reg         = 32'h0040_0040;
-    format_reg       = 32'h0005_1010;
+    format_reg       = 32'h0015_1010;
     filter_reg       = 32'h0000_8030;
     blend_reg        = 32'h0000_0100;
     spatial_reg      = 32'h0100_0000;
@@ -114,10 +114,10 @@ class vtnr_input_monitor;
       end
       REG_IRQ_ENABLE: begin
         live       = 1'b0;
-        irq_enable = merge(irq_enable, data, strb, 32'h7F);
+        irq_enable = merge(irq_enable, data, strb, 32'hFF);
       end
       REG_SIZE: size_reg = merge(size_reg, data, strb, 32'h1FFF_1FFF);
-      REG_FORMAT: format_reg = merge(format_reg, data, strb, 32'h0007_1F13);
+      REG_FORMAT: format_reg = merge(format_reg, data, strb, 32'h0077_1F13);
       REG_FILTER: filter_reg = merge(filter_reg, data, strb, 32'h00FF_FFFF);
       REG_BLEND: blend_reg = merge(blend_reg, data, strb, 32'h0000_01FF);
       REG_SPATIAL: spatial_reg = merge(spatial_reg, data, strb, 32'h01FF_0001);

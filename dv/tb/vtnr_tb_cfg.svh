@@ -60,6 +60,7 @@ class vtnr_tb_cfg;
   rand bit            block16;
   rand int unsigned   search_range;
   rand int unsigned   hist_depth;
+  int unsigned        angles         = 1;
   rand int unsigned   excl_mult;
   rand int unsigned   cut_fraction;
   rand int unsigned   penalty;
@@ -285,6 +286,7 @@ class vtnr_tb_cfg;
     other.block16      = block16;
     other.search_range = search_range;
     other.hist_depth   = hist_depth;
+    other.angles       = angles;
     other.excl_mult    = excl_mult;
     other.cut_fraction = cut_fraction;
     other.penalty      = penalty;
@@ -318,7 +320,8 @@ class vtnr_tb_cfg;
   endfunction
 
   function logic [31:0] format_word();
-    return {13'b0, 3'(hist_depth), 3'b0, 5'(search_range), 3'b0, block16, 2'b0, 2'(depth_code)};
+    return {9'b0, 3'(angles), 1'b0, 3'(hist_depth), 3'b0, 5'(search_range), 3'b0, block16, 2'b0,
+            2'(depth_code)};
   endfunction
 
   function logic [31:0] filter_word();

@@ -7,10 +7,13 @@ interface vtnr_axis_if (
     input logic rst_n
 );
 
+  import vtnr_pkg::STEER_W;
+
   logic                   tvalid;
   logic                   tready;
   logic            [15:0] tdata;
   logic                   tuser;
+  logic [STEER_W-1:0]     steer;
   logic                   tlast;
 
   // Cycle count since time zero. It is updated with a nonblocking assignment

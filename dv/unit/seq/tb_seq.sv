@@ -53,6 +53,7 @@ module tb_seq;
   err_info_t                     read_err_info;
   err_info_t                     write_err_info;
   logic                          sof_req = 1'b0;
+  logic         [   STEER_W-1:0] sof_steer = '0;
   logic                          sof_grant;
   logic         [     CTX_W-1:0] sof_ctx;
   logic                          frame_end = 1'b0;
@@ -101,6 +102,7 @@ module tb_seq;
       .o_read_err_info     (read_err_info),
       .o_write_err_info    (write_err_info),
       .i_sof_req           (sof_req),
+      .i_sof_steer         (sof_steer),
       .o_sof_grant         (sof_grant),
       .o_sof_ctx           (sof_ctx),
       .i_frame_end         (frame_end),
@@ -368,6 +370,7 @@ module tb_seq;
     cfg.cut_fraction = 8'd128;
     cfg.penalty      = 8'd0;
     cfg.weight       = 9'd256;
+    cfg.angles       = ANGLES_W'(1);
     return cfg;
   endfunction
 
@@ -490,6 +493,7 @@ module tb_seq;
       EV_READ_ERR:   return "READ_ERR";
       EV_WRITE_ERR:  return "WRITE_ERR";
       EV_CONFIG_ERR: return "CONFIG_ERR";
+      EV_ANGLE_ERR:  return "ANGLE_ERR";
       default:       return "STATS_READY";
     endcase
   endfunction
