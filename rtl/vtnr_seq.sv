@@ -83,6 +83,22 @@ module vtnr_seq
   // frames older than the cut frame leave the list, which keeps t-1 and t-2
   localparam logic [FRAME_W-1:0] CUT_KEEP_AGE = FRAME_W'(2);
 
+  // steering index plus a frame distance, modulo K, by compares alone
+  localparam int unsigned STEER_SUM_W = STEER_W + 1;
+
+  function automatic logic [STEER_W-1:0] next_steer(input logic [STEER_W-1:0] steer,
+                                                    input logic [STEER_W-1:0] distance,
+                                                    input logic [ANGLES_W-1:0] angles);
+    logic [STEER_SUM_W-1:0] sum;
+    sum = STEER_SUM_W'(steer) + STEER_SUM_W'(distance);
+    for (int i = 0; i < (1 << STEER_W); i++) begin
+      if ((angles != '0) && (sum >= STEER_SUM_W'(angles))) begin
+        sum = sum - STEER_SUM_W'(angles);
+      end
+    end
+    return STEER_W'(sum);
+  endfunction
+
   typedef enum logic [2:0] {
     S_IDLE,    // wait for a start of frame
     S_SAMPLE,  // sample the live set
@@ -116,12 +132,23 @@ module vtnr_seq
   depth_e                                     prev_depth_r;
   logic                                       prev_block16_r;
   logic       [ NUM_SLOTS-1:0][   PAGE_W-1:0] prev_base_r;
+  logic       [  ANGLES_W-1:0]                prev_angles_r;
   logic                                       prev_malformed_r;
   logic                                       format_change;
   logic                                       base_change;
   logic                                       flush;
   logic                                       drain_r;
   logic                                       drained;
+
+  // steered-angle sequence
+  logic                                       compounding;
+  logic       [   STEER_W-1:0]                sof_steer_r;
+  logic       [   STEER_W-1:0]                expected_steer;
+  logic                                       steer_high;
+  logic                                       steer_break;
+  logic                                       angle_flush;
+  logic                                       angle_drop_r;
+  logic       [   NUM_CTX-1:0]                no_history_r;
 
   // frame counters
   logic       [   FRAME_W-1:0]                frame_count_r;
@@ -138,6 +165,8 @@ module vtnr_seq
   // history list, newest first
   logic       [  NUM_REFS-1:0][  FRAME_W-1:0] list_frame_r;
   logic       [  NUM_REFS-1:0][   SLOT_W-1:0] list_slot_r;
+  logic       [  NUM_REFS-1:0][  STEER_W-1:0] list_steer_r;
+  logic       [  NUM_REFS-1:0]                list_in_reach;
   logic       [LIST_LEN_W-1:0]                list_len_r;
   logic       [LIST_LEN_W-1:0]                list_len_nxt;
   logic                                       list_push;
@@ -209,7 +238,7 @@ module vtnr_seq
 
   assign format_change = has_prev_r && ((committed_cfg_r.width != prev_width_r)
     || (committed_cfg_r.height != prev_height_r) || (committed_cfg_r.depth != prev_depth_r)
-    || (committed_cfg_r.block16 != prev_block16_r));
+    || (committed_cfg_r.block16 != prev_block16_r) || (committed_cfg_r.angles != prev_angles_r));
   assign base_change = has_prev_r && (committed_cfg_r.slot_base != prev_base_r);
 
   // Extra lines arrive before the next TUSER beat, but the pulse is taken
@@ -221,13 +250,47 @@ module vtnr_seq
   assign drained = !(|ctx_busy) && reads_idle;
 
   // ===========================================================================
+  // Steered-angle sequence
+  // ===========================================================================
+
+  assign compounding = (committed_cfg_r.angles > ANGLES_W'(1));
+
+  // The newest list frame is always the previous frame here, because every
+  // cause that leaves a frame out of the list also empties it, so its
+  // distance fits the three bits that the expected index is formed from.
+  assign expected_steer = next_steer(
+      list_steer_r[0], STEER_W'(frame_count_r - list_frame_r[0]), committed_cfg_r.angles
+  );
+
+  assign steer_high = compounding && (sof_steer_r >= STEER_W'(committed_cfg_r.angles));
+  assign steer_break = compounding && !flush && (list_len_r != '0)
+    && (sof_steer_r != expected_steer);
+  assign angle_flush = steer_high || steer_break;
+
+  // The index is taken once the admission has started. The input stage holds
+  // the start-of-frame beat, and with it the index, until the grant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sof_steer_r  <= '0;
+      angle_drop_r <= 1'b0;
+    end else begin
+      if ((state_r == S_IDLE) && (state_nxt != S_IDLE)) begin
+        sof_steer_r <= i_sof_steer;
+      end
+      if (state_r == S_FLUSH) begin
+        angle_drop_r <= steer_high;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Scene cut
   // ===========================================================================
 
   // Frame n-2 holds tag n-2 mod 4 until frame n+2 is granted, so its decision
   // is still in the table at frame n's start of frame.
-  assign cut_tag = next_tag - CTX_W'(2);
-  assign cut_wait = (started_r == 2'd2) && !cut_known_r[cut_tag];
+  assign cut_tag   = next_tag - CTX_W'(2);
+  assign cut_wait  = (started_r == 2'd2) && !cut_known_r[cut_tag];
   assign cut_apply = (started_r == 2'd2) && cut_r[cut_tag];
 
   always_comb begin
@@ -375,6 +438,7 @@ module vtnr_seq
       prev_depth_r   <= committed_cfg_r.depth;
       prev_block16_r <= committed_cfg_r.block16;
       prev_base_r    <= committed_cfg_r.slot_base;
+      prev_angles_r  <= committed_cfg_r.angles;
     end
   end
 
@@ -382,13 +446,13 @@ module vtnr_seq
   // History list
   // ===========================================================================
 
-  assign list_push = i_frame_end && !i_frame_malformed;
+  assign list_push = i_frame_end && !i_frame_malformed && !no_history_r[i_frame_end_ctx];
 
   always_comb begin
     list_len_nxt = list_len_r;
     if (list_push) begin
       list_len_nxt = (list_len_r == LIST_LEN_W'(NUM_REFS)) ? list_len_r : list_len_r + 1'b1;
-    end else if ((state_r == S_FLUSH) && flush) begin
+    end else if ((state_r == S_FLUSH) && (flush || angle_flush)) begin
       list_len_nxt = '0;
     end else if ((state_r == S_CUT) && !cut_wait && cut_apply) begin
       list_len_nxt = cut_len;
@@ -407,9 +471,11 @@ module vtnr_seq
     if (list_push) begin
       list_frame_r[0] <= ctx_table[i_frame_end_ctx].frame;
       list_slot_r[0]  <= ctx_table[i_frame_end_ctx].slot;
+      list_steer_r[0] <= ctx_table[i_frame_end_ctx].steer;
       for (int k = 1; k < NUM_REFS; k++) begin
         list_frame_r[k] <= list_frame_r[k-1];
         list_slot_r[k]  <= list_slot_r[k-1];
+        list_steer_r[k] <= list_steer_r[k-1];
       end
     end
   end
@@ -418,14 +484,30 @@ module vtnr_seq
   // Context table
   // ===========================================================================
 
-  assign num_refs = (list_len_r < (committed_cfg_r.hist_depth - 3'd1)) ? 3'(list_len_r)
-    : committed_cfg_r.hist_depth - 3'd1;
+  // References are the list frames within K - 1 frames when compounding, and
+  // otherwise the newest HISTORY - 1.
+  always_comb begin
+    for (int k = 0; k < NUM_REFS; k++) begin
+      list_in_reach[k] = (LIST_LEN_W'(k) < list_len_r)
+        && ((frame_count_r - list_frame_r[k]) < FRAME_W'(committed_cfg_r.angles));
+    end
+    if (compounding) begin
+      num_refs = '0;
+      for (int k = 0; k < NUM_REFS; k++) begin
+        num_refs = num_refs + 3'(list_in_reach[k]);
+      end
+    end else if (list_len_r < (committed_cfg_r.hist_depth - 3'd1)) begin
+      num_refs = 3'(list_len_r);
+    end else begin
+      num_refs = committed_cfg_r.hist_depth - 3'd1;
+    end
+  end
 
   always_comb begin
     new_ctx          = '0;
     new_ctx.valid    = 1'b1;
     new_ctx.frame    = frame_count_r;
-    new_ctx.steer    = i_sof_steer;
+    new_ctx.steer    = sof_steer_r;
     new_ctx.cfg      = committed_cfg_r;
     new_ctx.geom     = committed_geom_r;
     new_ctx.slot     = next_slot_r;
@@ -449,17 +531,19 @@ module vtnr_seq
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        ctx_valid_r[c] <= 1'b0;
-        emitted_r[c]   <= 1'b0;
-        refs_held_r[c] <= 1'b0;
-        cut_known_r[c] <= 1'b0;
-        cut_r[c]       <= 1'b0;
+        ctx_valid_r[c]  <= 1'b0;
+        emitted_r[c]    <= 1'b0;
+        refs_held_r[c]  <= 1'b0;
+        cut_known_r[c]  <= 1'b0;
+        cut_r[c]        <= 1'b0;
+        no_history_r[c] <= 1'b0;
       end else if (grant && (next_tag == CTX_W'(c))) begin
-        ctx_valid_r[c] <= 1'b1;
-        emitted_r[c]   <= 1'b0;
-        refs_held_r[c] <= 1'b1;
-        cut_known_r[c] <= 1'b0;
-        cut_r[c]       <= 1'b0;
+        no_history_r[c] <= angle_drop_r;
+        ctx_valid_r[c]  <= 1'b1;
+        emitted_r[c]    <= 1'b0;
+        refs_held_r[c]  <= 1'b1;
+        cut_known_r[c]  <= 1'b0;
+        cut_r[c]        <= 1'b0;
       end else begin
         if (ctx_release[c]) begin
           ctx_valid_r[c] <= 1'b0;
@@ -561,6 +645,7 @@ module vtnr_seq
     events_nxt[EV_WRITE_ERR]   = write_err;
     events_nxt[EV_CONFIG_ERR]  = commit_refuse;
     events_nxt[EV_STATS_READY] = 1'b0;
+    events_nxt[EV_ANGLE_ERR]   = (state_r == S_FLUSH) && angle_flush;
   end
 
   // The record is taken from the burst's own report, never from the context
@@ -636,8 +721,45 @@ module vtnr_seq
   a_list_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) list_len_r <= LIST_LEN_W'(NUM_REFS));
   a_refs_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> num_refs <= 3'(list_len_r));
+
+  // without compounding, the references of release 1.1
+  a_single_angle_refs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant |-> num_refs <= 3'(list_len_r) && num_refs < committed_cfg_r.hist_depth);
+    grant && !compounding |-> num_refs == ((3'(list_len_r) < committed_cfg_r.hist_depth - 3'd1)
+      ? 3'(list_len_r) : committed_cfg_r.hist_depth - 3'd1));
+  a_single_angle_no_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    events_nxt[EV_ANGLE_ERR] |-> compounding && (state_r == S_FLUSH));
+  a_single_angle_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant && !compounding |-> !angle_drop_r);
+
+  // the index is held at the port from the start of admission to the grant
+  a_sof_steer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != S_IDLE |-> i_sof_steer == sof_steer_r);
+
+  // references within K - 1 frames, one per steering index, in sequence
+  a_refs_in_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant && compounding |-> num_refs < 3'(committed_cfg_r.angles)
+      && ((list_in_reach & ~((NUM_REFS'(1) << num_refs) - 1'b1)) == '0));
+  a_dropped_no_refs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant && angle_drop_r |-> num_refs == '0 && sof_steer_r >= STEER_W'(committed_cfg_r.angles));
+
+  for (genvar j = 0; j < NUM_REFS; j++) begin : g_steer_assert
+    a_sequence_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant && compounding && (3'(j) < num_refs) |->
+        (32'(list_steer_r[j]) + 32'(frame_count_r - list_frame_r[j])) % 32'(committed_cfg_r.angles)
+          == 32'(sof_steer_r));
+    for (genvar k = j + 1; k < NUM_REFS; k++) begin : g_pair
+      a_refs_steer_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        grant && compounding && (3'(k) < num_refs) |-> list_steer_r[j] != list_steer_r[k]);
+    end
+  end
   a_emitted_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_frame_emitted |-> ctx_table[i_frame_emitted_ctx].valid);
