@@ -170,6 +170,8 @@ module tb_formal_units;
   logic                      seq_commit_pending;
   logic                      seq_flush_pending;
   logic                      seq_sof_req;
+  logic        [STEER_W-1:0] seq_sof_steer;
+  logic        [STEER_W-1:0] seq_next_steer;
   logic                      seq_frame_end;
   logic        [CTX_W-1:0]   seq_frame_end_ctx;
   logic                      seq_frame_malformed;
@@ -196,6 +198,7 @@ module tb_formal_units;
       .i_commit_pending    (seq_commit_pending),
       .i_flush_pending     (seq_flush_pending),
       .i_sof_req           (seq_sof_req),
+      .i_sof_steer         (seq_sof_steer),
       .i_frame_end         (seq_frame_end),
       .i_frame_end_ctx     (seq_frame_end_ctx),
       .i_frame_malformed   (seq_frame_malformed),
@@ -420,6 +423,8 @@ module tb_formal_units;
     seq_commit_pending   = 1'b0;
     seq_flush_pending    = 1'b0;
     seq_sof_req          = 1'b0;
+    seq_sof_steer        = '0;
+    seq_next_steer       = '0;
     seq_frame_end        = 1'b0;
     seq_frame_end_ctx    = '0;
     seq_frame_malformed  = 1'b0;
@@ -577,6 +582,7 @@ module tb_formal_units;
     cfg.excl_mult    = 8'd48;
     cfg.cut_fraction = 8'd128;
     cfg.weight       = 9'd256;
+    cfg.angles       = chance(50) ? ANGLES_W'(1) : ANGLES_W'($urandom_range(2, MAX_ANGLES));
     for (int i = 0; i < NUM_SLOTS; i++) cfg.slot_base[i] = PAGE_W'((i + 1) * 1024);
     return cfg;
   endfunction
@@ -602,8 +608,15 @@ module tb_formal_units;
     if (!seq_flush_pending && chance(1) && chance(10)) seq_flush_pending = 1'b1;
 
     // input stage: a request is held until its grant, a frame ends in time
-    if (u_seq.o_sof_grant) seq_sof_req = 1'b0;
-    else if (!seq_open && !seq_sof_req && chance(20)) seq_sof_req = 1'b1;
+    // mostly the next index of the cycle, sometimes a break or one out of range
+    if (u_seq.o_sof_grant) begin
+      seq_sof_req    = 1'b0;
+      seq_next_steer = (32'(seq_sof_steer) + 1 >= 32'(u_seq.o_ctx_table[u_seq.o_sof_ctx].cfg.angles))
+          ? '0 : seq_sof_steer + 1'b1;
+    end else if (!seq_open && !seq_sof_req && chance(20)) begin
+      seq_sof_req   = 1'b1;
+      seq_sof_steer = chance(90) ? seq_next_steer : STEER_W'($urandom_range(0, 7));
+    end
     seq_frame_end       = seq_open && !u_seq.o_sof_grant && seq_open_cycles > 4 && chance(20);
     seq_frame_end_ctx   = seq_open_ctx;
     seq_frame_malformed = chance(5);

@@ -222,6 +222,61 @@ module vtnr_seq_props
       (!i_scene_cut_valid || o_ctx_table[i_scene_cut_ctx].valid);
 
   // ===========================================================================
+  // Steered-angle sequence
+  // ===========================================================================
+
+  // (steer + distance) mod K, by compares, for K from 2 to 5
+  function automatic logic [STEER_W-1:0] steer_plus(input logic [STEER_W-1:0] steer,
+                                                    input logic [STEER_W-1:0] distance,
+                                                    input logic [ANGLES_W-1:0] angles);
+    logic [STEER_W:0] sum;
+    sum = (STEER_W + 1)'(steer) + (STEER_W + 1)'(distance);
+    for (int i = 0; i < 8; i++) begin
+      if (angles > ANGLES_W'(1) && sum >= (STEER_W + 1)'(angles)) begin
+        sum = sum - (STEER_W + 1)'(angles);
+      end
+    end
+    return STEER_W'(sum);
+  endfunction
+
+  logic grant_sequence_ok;
+  logic grant_steer_distinct;
+  logic grant_single_angle;
+  logic angle_event_ok;
+
+  // At a grant with K of 2 or more, reference k was frame t-1-k and its index
+  // plus k + 1 is the new frame's index. With K = 1 the references are those
+  // of HISTORY alone, and no angle error is raised.
+  always_comb begin
+    grant_sequence_ok    = 1'b1;
+    grant_steer_distinct = 1'b1;
+    grant_single_angle   = 1'b1;
+    if (u_seq.grant && u_seq.compounding) begin
+      grant_sequence_ok = u_seq.num_refs < 3'(u_seq.committed_cfg_r.angles);
+      for (int k = 0; k < NUM_REFS; k++) begin
+        if (3'(k) < u_seq.num_refs) begin
+          if (steer_plus(u_seq.list_steer_r[k], STEER_W'(k + 1), u_seq.committed_cfg_r.angles) !=
+              u_seq.sof_steer_r) begin
+            grant_sequence_ok = 1'b0;
+          end
+          for (int j = 0; j < k; j++) begin
+            if (u_seq.list_steer_r[j] == u_seq.list_steer_r[k]) begin
+              grant_steer_distinct = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    if (u_seq.grant && !u_seq.compounding) begin
+      grant_single_angle = !u_seq.angle_drop_r && u_seq.num_refs ==
+          ((3'(u_seq.list_len_r) < u_seq.committed_cfg_r.hist_depth - 3'd1) ?
+           3'(u_seq.list_len_r) : u_seq.committed_cfg_r.hist_depth - 3'd1);
+    end
+  end
+
+  assign angle_event_ok = !u_seq.events_nxt[EV_ANGLE_ERR] || u_seq.compounding;
+
+  // ===========================================================================
   // Proof form
   // ===========================================================================
 
@@ -248,6 +303,21 @@ module vtnr_seq_props
       f_alloc_unreferenced : assert (alloc_unreferenced);
       f_alloc_unowned : assert (alloc_unowned);
       f_alloc_free : assert (alloc_free);
+      f_sequence : assert (grant_sequence_ok);
+      f_steer_distinct : assert (grant_steer_distinct);
+      f_single_angle : assert (grant_single_angle);
+      f_angle_event : assert (angle_event_ok);
+    end
+  end
+
+  // A committed set passed the range check, and a change of K is a format
+  // change, which the cut leaves free.
+  always_comb begin
+    if (i_rst_n && u_seq.check_done && u_seq.check_pass) begin
+      assume (u_seq.check_cfg.angles != '0 && u_seq.check_cfg.angles <= ANGLES_W'(MAX_ANGLES));
+    end
+    if (i_rst_n && u_seq.has_prev_r && u_seq.committed_cfg_r.angles != u_seq.prev_angles_r) begin
+      assume (u_seq.format_change);
     end
   end
 
@@ -385,8 +455,57 @@ module vtnr_seq_props
         state == STATE_IDLE));
   end
 
+  // Every list frame follows the sequence of the K it was taken with, which
+  // is the previous frame's K, and the open frame follows the list.
+  logic               h_steer_list_ok;
+  logic               h_steer_open_ok;
+  logic               h_steer_admit_ok;
+  logic [ANGLES_W-1:0] list_angles;
+  logic [ STEER_W-1:0] open_steer;
+
+  assign list_angles = u_seq.prev_angles_r;
+  assign open_steer  = u_seq.ctx_entry_r[u_seq.sof_ctx_r].steer;
+
+  always_comb begin
+    h_steer_list_ok = u_seq.list_len_r == '0 || u_seq.has_prev_r;
+    if (u_seq.list_len_r != '0 && list_angles > ANGLES_W'(1)) begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        if (3'(k) < 3'(u_seq.list_len_r)) begin
+          h_steer_list_ok = h_steer_list_ok && u_seq.list_steer_r[k] < STEER_W'(list_angles) &&
+              steer_plus(u_seq.list_steer_r[k], STEER_W'(k), list_angles) == u_seq.list_steer_r[0];
+        end
+      end
+    end
+
+    h_steer_open_ok = 1'b1;
+    if (u_seq.frame_open_r) begin
+      h_steer_open_ok = u_seq.has_prev_r && u_seq.no_history_r[u_seq.sof_ctx_r] ==
+          (list_angles > ANGLES_W'(1) && open_steer >= STEER_W'(list_angles)) &&
+          (!u_seq.no_history_r[u_seq.sof_ctx_r] || u_seq.list_len_r == '0);
+      if (list_angles > ANGLES_W'(1) && !u_seq.no_history_r[u_seq.sof_ctx_r] &&
+          u_seq.list_len_r != '0) begin
+        h_steer_open_ok = h_steer_open_ok &&
+            open_steer == steer_plus(u_seq.list_steer_r[0], STEER_W'(1), list_angles);
+      end
+    end
+
+    h_steer_admit_ok = 1'b1;
+    if (state > STATE_FLUSH) begin
+      h_steer_admit_ok = u_seq.angle_drop_r == u_seq.steer_high &&
+          (!u_seq.angle_drop_r || u_seq.list_len_r == '0);
+      if (u_seq.list_len_r != '0) begin
+        h_steer_admit_ok = h_steer_admit_ok &&
+            u_seq.committed_cfg_r.angles == list_angles &&
+            (!u_seq.compounding || u_seq.sof_steer_r == u_seq.expected_steer);
+      end
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
+      h_steer_list : assert (h_steer_list_ok);
+      h_steer_open : assert (h_steer_open_ok);
+      h_steer_admit : assert (h_steer_admit_ok);
       h_ctx : assert (&h_ctx_ok);
       h_refs : assert (&h_refs_ok);
       h_slots : assert (&h_slot_ok);
@@ -410,6 +529,7 @@ module vtnr_seq_props
     if (i_rst_n) begin
       c_alloc_while_held :
       cover (o_slot_alloc_valid && o_sof_ctx == CTX_W'(2) && held[1] && o_ctx_table[1].ref_avail[0]);
+      c_angle_break : cover (u_seq.steer_break && state == STATE_FLUSH);
     end
   end
 `else
@@ -454,6 +574,22 @@ module vtnr_seq_props
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_free)
   else fail("slot ring allocated a slot that is not free");
+
+  a_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_sequence_ok)
+  else fail("a reference breaks the steered-angle sequence");
+
+  a_steer_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_steer_distinct)
+  else fail("two references of one steering index");
+
+  a_single_angle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_single_angle)
+  else fail("references at K = 1 differ from those of HISTORY");
+
+  a_angle_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_event_ok)
+  else fail("angle error at K = 1");
 
   function automatic void fail(string what);
     failures++;
