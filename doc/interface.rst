@@ -45,13 +45,19 @@ Port              Dir   Width Description
 i_s_axis_tvalid   in    1     Pixel valid
 o_s_axis_tready   out   1     Pixel accepted when high with TVALID
 i_s_axis_tdata    in    16    Sample, right-aligned
-i_s_axis_tuser    in    1     First pixel of a frame
+i_s_axis_tuser    in    4     Start of frame and steering index
 i_s_axis_tlast    in    1     Last pixel of a line
 ================= ===== ===== ==========================================
 
 A sample is masked to the configured depth when it is accepted
 (``p = tdata & (2^D - 1)`` for a depth of D bits). Bits above the depth are
 ignored.
+
+TUSER bit 0 marks the first pixel of a frame. Wherever this document speaks
+of TUSER alone, bit 0 is meant. Bits 3:1 carry the frame's steering index
+(0 to 7) and are taken on the start-of-frame beat only, when the beat is
+accepted. They are ignored on every other beat, and the steering index is
+ignored while the frame's ANGLES is 1 (section 6.6).
 
 2.3 Video out
 -------------
@@ -212,7 +218,7 @@ Offset  Name             Access Description
 0x018   READ_ERR         RO     Last read error
 0x01C   WRITE_ERR        RO     Last write error
 0x020   SIZE             RW     Frame width and height
-0x024   FORMAT           RW     Depth, block size, search range, history
+0x024   FORMAT           RW     Depth, block size, range, history, angles
 0x028   FILTER           RW     Exclusion multiple, cut fraction, penalty
 0x02C   BLEND            RW     Persistence weight
 0x030   SPATIAL          RW     Spatial filter enable and strength
@@ -246,7 +252,8 @@ STATUS       3       READ_ERR       0     W1C    A read burst failed
 STATUS       4       WRITE_ERR      0     W1C    A write burst failed
 STATUS       5       CONFIG_ERR     0     W1C    A commit was refused
 STATUS       6       STATS_READY    0     W1C    A statistics bank was filled
-IRQ_ENABLE   6:0     IRQ_ENABLE     0     RW     One bit per STATUS bit
+STATUS       7       ANGLE_ERR      0     W1C    A steering index was refused
+IRQ_ENABLE   7:0     IRQ_ENABLE     0     RW     One bit per STATUS bit
 STATE        0       ACTIVE         0     RO     A configuration is in effect
 STATE        1       COMMIT         0     RO     Commit request pending
 STATE        2       FLUSH          0     RO     Flush request pending
@@ -264,6 +271,7 @@ FORMAT       1:0     DEPTH          0     RW     0: 8, 1: 10, 2: 12, 3: 16 bits
 FORMAT       4       BLOCK16        1     RW     1: 16x16 blocks, 0: 8x8
 FORMAT       12:8    RANGE          16    RW     Search range, 4 to 16 pixels
 FORMAT       18:16   HISTORY        5     RW     History depth, 1 to 5 frames
+FORMAT       22:20   ANGLES         1     RW     Steering angles K, 1 to 5
 FILTER       7:0     EXCL_MULT      48    RW     Exclusion multiple, 4 fraction bits
 FILTER       15:8    CUT_FRACTION   128   RW     Scene-cut fraction over 256
 FILTER       23:16   PENALTY        0     RW     Coarse vector penalty
@@ -343,8 +351,8 @@ A live set passes the check when every condition below holds.
 
 * WIDTH and HEIGHT are each from 64 to 4096 (or the maximum width and height
   of the instance, when smaller).
-* RANGE is from 4 to 16, HISTORY is from 1 to 5, and WEIGHT and STRENGTH are
-  each at most 256.
+* RANGE is from 4 to 16, HISTORY and ANGLES are each from 1 to 5, and
+  WEIGHT and STRENGTH are each at most 256.
 * The six slots do not overlap at the committed size. Slot i covers
   ``[base_i, base_i + slot_size)`` with slot_size from section 7.1, and every
   slot lies below 2^40.
@@ -368,9 +376,13 @@ until its slot is free.
 -------------------------------
 
 The history list holds up to four earlier frames, newest first. A frame enters
-the list when its last line has been accepted, unless it was malformed. A
-frame with H lines uses ``min(HISTORY - 1, L)`` references, where L is the
-length of the list at its start of frame after the flush causes are applied.
+the list when its last line has been accepted, unless it was malformed or its
+steering index was out of range (section 6.6). With ANGLES at 1 a frame uses
+``min(HISTORY - 1, L)`` references, where L is the length of the list at its
+start of frame after the flush causes are applied. With ANGLES from 2 to 5
+the references are those of section 6.6. Reference k is present for every
+block of the frame, and its valid flag in the field entry can be set, exactly
+when k is at most the number of references.
 Reference k (k = 1 to 4) of frame t is the k-th entry of the list, which is
 frame t-k unless a flush intervened. In vectors, fields and statistics,
 reference k is numbered k-1 (index 0 is frame t-1).
@@ -382,15 +394,16 @@ At a start of frame the history list is emptied when any of the following
 holds.
 
 * FLUSH is set.
-* The committed WIDTH, HEIGHT, DEPTH or BLOCK16 of this frame differs from
-  that of the previous frame.
+* The committed WIDTH, HEIGHT, DEPTH, BLOCK16 or ANGLES of this frame differs
+  from that of the previous frame.
 * Any slot base of this frame differs from that of the previous frame. Such a
   start of frame also waits until every earlier frame has been sent and every
   read and write of the old bases has been answered.
 * The previous frame was malformed (section 9.1), including a frame followed
   by extra lines.
 
-The first frame after reset starts with an empty list.
+The first frame after reset starts with an empty list. Section 6.6 adds two
+flush causes when ANGLES is 2 or more.
 
 6.4 Scene cut
 -------------
@@ -419,6 +432,38 @@ can still be unanswered when the read is issued. If that write then fails, only 
 reads issued after its response are treated as failed. This is the one case
 in which the outcome depends on the memory's timing (section 1), and it
 needs a write response later than about one frame period.
+
+6.6 Steered-angle sequence
+--------------------------
+
+With ANGLES (K) from 2 to 5 the source sends frames at K steering angles in a
+fixed cycle, and every frame carries its steering index in TUSER bits 3:1
+(section 2.2). The rules below then hold. They are applied at the start of
+frame together with the flush causes of section 6.3 (step 4 of section 5.1),
+after those causes have been applied, and they use K and the index of the
+frame being started. The frame distance of a list entry is the frame number of
+the frame being started minus that of the entry.
+
+==================== ===========================================================
+Item                 Rule
+==================== ===========================================================
+References           The list entries within frame distance K - 1, newest
+                     first. HISTORY is not used
+Sequence             While the list is not empty, the index must equal (index
+                     of the newest entry + its frame distance) mod K
+Sequence break       ANGLE_ERR is set and the list is flushed, so the frame uses
+                     no references. The frame enters the list as usual and
+                     starts a new cycle
+Index of K or more   ANGLE_ERR is set and the list is flushed, so the frame
+                     uses no references. It does not enter the list
+==================== ===========================================================
+
+A frame whose index is refused is otherwise processed and sent as usual. The
+list holds frames of one K only, because a change of ANGLES flushes it, so no
+two references of a frame share a steering index. Every case that keeps a
+frame out of the list also flushes it, so a non-empty list always starts with
+frame t-1 at distance 1, and a frame dropped at the source costs one cycle of
+the sequence. With K = 1 the index is ignored and ANGLE_ERR is never set.
 
 7 Frame Storage
 ===============
@@ -667,7 +712,8 @@ Word      Content
 68        Mean v1, x in bits 15:0, y in bits 31:16, signed quarter pixels
 69        Bit 0 scene cut, bits 31:16 frame number
 70        Blocks counted in the histogram and the mean
-71 to 255 Zero
+71        Bits 2:0 steering index, bits 6:4 ANGLES of the frame
+72 to 255 Zero
 ========= ========================================================
 
 A block with reference 1 available and SAD_0 computed falls in bin
@@ -828,6 +874,15 @@ Write to a slot still read             Cannot happen, the slot is not free
 Line-buffer accesses of two units      Order is free, no effect on the output
 Tile-cache refill and read of a tile   The read returns the refilled data
 ====================================== ========================================
+
+9.4 Steering index errors
+-------------------------
+
+With ANGLES from 2 to 5, a steering index that breaks the sequence or is K or
+more sets ANGLE_ERR at its start of frame and flushes the history list, as
+section 6.6 gives. The steering index recorded in statistics word 71 is the
+one taken from TUSER, refused or not. ANGLE_ERR is never set while ANGLES
+is 1.
 
 10 Flow Control and Performance
 ===============================

@@ -96,9 +96,11 @@ The sequencer exports ``o_ctx_table``, four ``ctx_t`` entries. An entry is
 written at a granted start of frame, before ``o_sof_grant`` is seen by the
 input stage, and stays constant until the frame's last pixel has been sent at
 the video output and every write of the frame has been answered. ``geom``
-holds the derived geometry of ``vtnr_pkg::geom_of``. ``ref_slot[k]`` is the
+holds the derived geometry of ``vtnr_pkg::geom_of``. ``steer`` is the
+steering index of the frame's start-of-frame beat. ``ref_slot[k]`` is the
 slot of reference index k and ``ref_avail[k]`` is set for k below
-``num_refs``. Tags are given round robin, and a start of frame waits while the
+``num_refs``, so every unit takes reference availability from the frame's
+reference list alone. Tags are given round robin, and a start of frame waits while the
 next tag is still in use.
 
 3.2 Commit counters
@@ -160,6 +162,49 @@ register stages (sample, geometry, slot ends, overlaps, result). STRENGTH over
 256 fails the check like WEIGHT over 256, and the set is then refused whole.
 A set that passes is copied with its geometry into the frame's context, so
 every unit reads the filter settings of its own frame.
+
+3.5 Steered-angle sequence
+--------------------------
+
+The input slice keeps TUSER bits 3:1 with each beat and in its peek register,
+so ``o_sof_steer`` shows the index of the start-of-frame beat that raised
+``o_sof_req``, whether the beat sits in the slice or still waits at the port.
+The beat is not taken before its grant, so the index stays constant for the
+whole admission, which ``a_sof_steer_held`` checks in both units. The
+sequencer registers the index as admission starts (``sof_steer_r``) and
+writes it into the context at the grant.
+
+Each list entry keeps its frame's index (``list_steer_r``) beside its frame
+number and slot. In the flush state the sequencer forms the expected index
+from the newest entry and its frame distance with a chain of compares and
+subtractions of K, which needs no divider. Only three bits of the distance are
+used, because a non-empty list always starts with the previous frame at that
+point. ``steer_high`` and ``steer_break`` empty the list in the same cycle as
+the other flush causes and raise ``EV_ANGLE_ERR``. A frame refused for an index
+of K or more is marked in ``no_history_r`` of its tag, and its end of frame
+does not push the list. A change of ANGLES is part of ``format_change``. At K
+of 2 or more, ``num_refs`` counts the list entries whose frame distance is
+below K, and otherwise it is ``min(HISTORY - 1, L)`` as before.
+
+The table below lists the assertions that cover the sequence.
+
+========================== ====================================================
+Assertion                  Rule
+========================== ====================================================
+a_sequence_rule            At a grant with K of 2 or more, every reference's
+                           index plus its distance is the frame's index mod K
+a_refs_steer_distinct      No two references of a grant share an index
+a_refs_in_reach            No reference lies beyond distance K - 1
+a_dropped_no_refs          A frame refused for its index has no references
+a_single_angle_refs        At K = 1 the references are those of HISTORY
+a_single_angle_no_error    At K = 1 no angle error is raised
+a_sof_steer_held           The index is constant from admission to grant
+========================== ====================================================
+
+The proof ``seq`` states the first three and the K = 1 rules as immediate
+assertions (``f_sequence``, ``f_steer_distinct``, ``f_single_angle``,
+``f_angle_event``), with induction helpers that tie the list's indexes to the
+previous frame's K and the open frame's index to the list.
 
 4 Line Buffer
 =============
@@ -457,7 +502,9 @@ last block, a restoring divider finds the magnitude of each mean from the
 magnitude of its sum and the block count, one quotient bit a cycle for x and y
 together, and the sign is applied afterwards. In the cycle of the last
 quotient bit the fill bank is copied into the read bank and cleared, and
-STATS_READY is raised one cycle later. ``vtnr_top`` merges this event into the
+STATS_READY is raised one cycle later. Word 71 takes the steering index and
+ANGLES from the frame's context with the frame's last block, like the frame
+number. ``vtnr_top`` merges this event into the
 event bits that the sequencer passes to the registers, so STATUS keeps one
 owner. A window read latches its word from the
 read bank in the APB setup phase and presents it in the access phase.
