@@ -37,6 +37,7 @@ rtl/vtnr_sad_array.sv
 rtl/vtnr_coarse_cur.sv
 rtl/vtnr_coarse_band.sv
 rtl/vtnr_coarse_search.sv
+rtl/vtnr_coarse_select.sv
 rtl/vtnr_coarse_surface.sv
 rtl/vtnr_coarse_result.sv
 rtl/vtnr_coarse.sv

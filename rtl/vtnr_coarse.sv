@@ -54,6 +54,8 @@ module vtnr_coarse
   localparam int unsigned FINE_MARGIN = 3;
   localparam int unsigned PLAIN_W = PIXEL_W + 4;
   localparam int unsigned SUBSAMPLE_W = 3;
+  localparam int unsigned PEN_W = PENALTY_W + 9;
+  localparam int unsigned GRID = 2 * MAX_COARSE + 1;
 
   typedef logic signed [DEC_POS_W-1:0] dec_pos_t;
   typedef logic signed [STEP_W-1:0] step_t;
@@ -69,6 +71,16 @@ module vtnr_coarse
       if (slot == SLOT_W'(s)) failed = commits[s].failed && (row >= commits[s].fail_row);
     end
     return failed;
+  endfunction
+
+  // 2^(D - 8) of the penalty scale
+  function automatic logic [3:0] depth_shift(input depth_e depth);
+    case (depth)
+      DEPTH_10: return 4'd2;
+      DEPTH_12: return 4'd4;
+      DEPTH_16: return 4'd8;
+      default:  return 4'd0;
+    endcase
   endfunction
 
   function automatic dec_pos_t clamp(input dec_pos_t value, input dec_pos_t limit);
@@ -262,7 +274,7 @@ module vtnr_coarse
   logic     [     WINDOW-1:0][      SEL_W-1:0] band_select_r;
   logic     [     SLOT_W-1:0]                  ref_slot_r;
   logic     [    RANGE_W-1:0]                  range_r;
-  logic     [            7:0]                  penalty_r;
+  logic     [      PEN_W-1:0]                  pen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,12 +310,14 @@ module vtnr_coarse
         support_y_r[k] <= clamp(y_base + dec_pos_t'(k), height_max);
       end
 
-      steps_r          <= steps;
-      dec_width_max_r  <= width_max;
+      steps_r <= steps;
+      dec_width_max_r <= width_max;
       dec_height_max_r <= height_max;
-      ref_slot_r       <= i_ctx_table[load_desc_r.ctx].ref_slot[0];
-      range_r          <= i_ctx_table[load_desc_r.ctx].cfg.search_range;
-      penalty_r        <= i_ctx_table[load_desc_r.ctx].cfg.penalty;
+      ref_slot_r <= i_ctx_table[load_desc_r.ctx].ref_slot[0];
+      range_r <= i_ctx_table[load_desc_r.ctx].cfg.search_range;
+      pen_r <= PEN_W'(i_ctx_table[load_desc_r.ctx].cfg.penalty) << depth_shift(
+          i_ctx_table[load_desc_r.ctx].cfg.depth
+      );
     end
   end
 
@@ -572,35 +586,122 @@ module vtnr_coarse
   end
 
   // ===========================================================================
-  // Search stage
+  // Block slots
   // ===========================================================================
 
-  desc_t                    search_desc_r;
-  logic                     search_valid_r;
-  logic                     search_ref_r;
-  logic                     search_lost_r;
-  logic                     search_done_r;
-  logic                     search_start;
-  logic                     search_busy;
-  logic                     search_done;
-  step_t                    best_x;
-  step_t                    best_y;
-  step_t                    left_x_r;
-  step_t                    left_y_r;
-  pos_t                     search_range_r;
-  logic  [5:0]              search_size_r;
-  logic  [2:0]              search_steps_r;
-  pos_t                     search_block_x_r;
-  pos_t                     search_block_y_r;
-  logic                     result_move;
+  // Past the load buffer a block holds one of two slots, each with its own
+  // SAD bank, so the next block's SADs are found while the one before it runs
+  // the penalised loop or waits for the result stage. A slot is freed two
+  // cycles after its block moves on, once the sub-sample offset has read its
+  // bank.
+  typedef struct packed {
+    desc_t      desc;
+    logic       has_ref;
+    logic       lost;
+    pos_t       range;
+    logic [5:0] size;
+    logic [2:0] steps;
+    pos_t       block_x;
+    pos_t       block_y;
+  } slot_t;
 
-  logic  [1:0]              sad_valid;
-  step_t [1:0]              sad_x;
-  step_t [1:0]              sad_y;
-  logic  [1:0][PLAIN_W-1:0] sad;
+  slot_t [1:0] slot_r;
+  logic  [1:0] slot_used_r;
+  logic  [1:0] slot_ready_r;
+  logic        fill_bank_r;
+  logic        head_bank_r;
+  logic        engine_bank_r;
+  logic  [1:0] free_r;
+  logic  [1:0] free_bank_r;
+  logic        loop_busy_r;
+  logic        loop_done_r;
+  logic        loop_start;
+  slot_t       head_slot;
+  logic        head_done;
+  logic        search_start;
+  logic        search_busy;
+  logic        search_done;
+  logic        select_done;
+  step_t       best_x;
+  step_t       best_y;
+  logic        result_move;
 
-  assign transfer     = buffer_full_r && !search_valid_r;
+  assign head_slot = slot_r[head_bank_r];
+  assign transfer = buffer_full_r && !slot_used_r[fill_bank_r] && (!has_ref_r || !search_busy);
   assign search_start = transfer && has_ref_r;
+  assign loop_start   = slot_used_r[head_bank_r] && slot_ready_r[head_bank_r] &&
+                        head_slot.has_ref && !loop_busy_r && !loop_done_r;
+  assign head_done = head_slot.has_ref ? loop_done_r : slot_ready_r[head_bank_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_used_r   <= '0;
+      slot_ready_r  <= '0;
+      fill_bank_r   <= 1'b0;
+      head_bank_r   <= 1'b0;
+      engine_bank_r <= 1'b0;
+      free_r        <= '0;
+      free_bank_r   <= '0;
+      loop_busy_r   <= 1'b0;
+      loop_done_r   <= 1'b0;
+    end else begin
+      if (free_r[1]) begin
+        slot_used_r[free_bank_r[1]]  <= 1'b0;
+        slot_ready_r[free_bank_r[1]] <= 1'b0;
+      end
+      if (search_done) begin
+        slot_ready_r[engine_bank_r] <= 1'b1;
+      end
+      if (transfer) begin
+        slot_used_r[fill_bank_r]  <= 1'b1;
+        slot_ready_r[fill_bank_r] <= !has_ref_r;
+        fill_bank_r               <= !fill_bank_r;
+      end
+      if (search_start) begin
+        engine_bank_r <= fill_bank_r;
+      end
+
+      if (loop_start) begin
+        loop_busy_r <= 1'b1;
+      end else if (select_done) begin
+        loop_busy_r <= 1'b0;
+        loop_done_r <= 1'b1;
+      end else if (result_move) begin
+        loop_done_r <= 1'b0;
+      end
+
+      free_r      <= {free_r[0], result_move};
+      free_bank_r <= {free_bank_r[0], head_bank_r};
+      if (result_move) begin
+        head_bank_r <= !head_bank_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (transfer) begin
+      slot_r[fill_bank_r].desc <= load_desc_r;
+      slot_r[fill_bank_r].has_ref <= has_ref_r;
+      slot_r[fill_bank_r].lost <= has_ref_r && window_failed_r;
+      slot_r[fill_bank_r].range <= pos_t'(range_r);
+      slot_r[fill_bank_r].steps <= steps_r;
+      slot_r[fill_bank_r].size <= 6'(block_pixels(block16_r) + DIM_W'(2 * FINE_MARGIN));
+      slot_r[fill_bank_r].block_x <= block16_r ? pos_t'({load_desc_r.bx, 4'b0000}) :
+                                                 pos_t'({load_desc_r.bx, 3'b000});
+      slot_r[fill_bank_r].block_y <= block16_r ? pos_t'({load_desc_r.by, 4'b0000}) :
+                                                 pos_t'({load_desc_r.by, 3'b000});
+    end
+  end
+
+  // ===========================================================================
+  // Candidate SADs
+  // ===========================================================================
+
+  logic  [1:0]                                     sad_valid;
+  step_t [1:0]                                     sad_x;
+  step_t [1:0]                                     sad_y;
+  logic  [1:0][PLAIN_W-1:0]                        sad;
+  logic  [1:0][   GRID-1:0][GRID-1:0][PLAIN_W-1:0] sad_table;
 
   vtnr_coarse_search u_search (
       .i_clk          (i_clk),
@@ -611,60 +712,42 @@ module vtnr_coarse
       .i_column_offset(column_offset_r),
       .i_row_offset   (row_offset_r),
       .i_steps        (steps_r),
-      .i_left_x       ((load_desc_r.bx == '0) ? step_t'(0) : left_x_r),
-      .i_left_y       ((load_desc_r.bx == '0) ? step_t'(0) : left_y_r),
-      .i_penalty      (penalty_r),
       .o_busy         (search_busy),
       .o_done         (search_done),
-      .o_best_x       (best_x),
-      .o_best_y       (best_y),
       .o_sad_valid    (sad_valid),
       .o_sad_x        (sad_x),
       .o_sad_y        (sad_y),
       .o_sad          (sad)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      search_valid_r <= 1'b0;
-      search_done_r  <= 1'b0;
-    end else begin
-      if (transfer) begin
-        search_valid_r <= 1'b1;
-        search_done_r  <= !has_ref_r;
-      end else begin
-        if (search_done) begin
-          search_done_r <= 1'b1;
-        end
-        if (result_move) begin
-          search_valid_r <= 1'b0;
-        end
-      end
-    end
-  end
+  // ===========================================================================
+  // Prediction and penalised winner
+  // ===========================================================================
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      search_ref_r  <= 1'b0;
-      search_lost_r <= 1'b0;
-    end else if (transfer) begin
-      search_ref_r  <= has_ref_r;
-      search_lost_r <= has_ref_r && window_failed_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (transfer) begin
-      search_desc_r <= load_desc_r;
-      search_range_r <= pos_t'(range_r);
-      search_steps_r <= steps_r;
-      search_size_r <= 6'(block_pixels(block16_r) + DIM_W'(2 * FINE_MARGIN));
-      search_block_x_r <= block16_r ? pos_t'({load_desc_r.bx, 4'b0000}) :
-                                      pos_t'({load_desc_r.bx, 3'b000});
-      search_block_y_r <= block16_r ? pos_t'({load_desc_r.by, 4'b0000}) :
-                                      pos_t'({load_desc_r.by, 3'b000});
-    end
-  end
+  vtnr_coarse_select u_select (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sad_valid  (sad_valid),
+      .i_sad_x      (sad_x),
+      .i_sad_y      (sad_y),
+      .i_sad        (sad),
+      .i_sad_bank   (engine_bank_r),
+      .i_take       (search_start),
+      .i_take_bank  (fill_bank_r),
+      .i_ctx        (load_desc_r.ctx),
+      .i_bx         (load_desc_r.bx),
+      .i_by         (load_desc_r.by),
+      .i_last_column(load_desc_r.row_last),
+      .i_lost       (window_failed_r),
+      .i_steps      (steps_r),
+      .i_pen        (pen_r),
+      .i_start      (loop_start),
+      .i_start_bank (head_bank_r),
+      .o_done       (select_done),
+      .o_best_x     (best_x),
+      .o_best_y     (best_y),
+      .o_table      (sad_table)
+  );
 
   // ===========================================================================
   // Sub-sample offset
@@ -676,20 +759,17 @@ module vtnr_coarse
   offset_t offset_y;
 
   vtnr_coarse_surface u_surface (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_search_start(search_start),
-      .i_sad_valid   (sad_valid),
-      .i_sad_x       (sad_x),
-      .i_sad_y       (sad_y),
-      .i_sad         (sad),
-      .i_start       (offset_start),
-      .i_best_x      (best_x),
-      .i_best_y      (best_y),
-      .i_steps       (search_steps_r),
-      .o_valid       (offset_valid),
-      .o_offset_x    (offset_x),
-      .o_offset_y    (offset_y)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_table   (sad_table),
+      .i_start   (offset_start),
+      .i_bank    (head_bank_r),
+      .i_best_x  (best_x),
+      .i_best_y  (best_y),
+      .i_steps   (head_slot.steps),
+      .o_valid   (offset_valid),
+      .o_offset_x(offset_x),
+      .o_offset_y(offset_y)
   );
 
   // ===========================================================================
@@ -702,15 +782,15 @@ module vtnr_coarse
   ) u_result (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_search_valid  (search_valid_r),
-      .i_search_done   (search_done_r),
-      .i_search_desc   (search_desc_r),
-      .i_search_ref    (search_ref_r),
-      .i_search_lost   (search_lost_r),
-      .i_search_range  (search_range_r),
-      .i_search_size   (search_size_r),
-      .i_search_block_x(search_block_x_r),
-      .i_search_block_y(search_block_y_r),
+      .i_search_valid  (slot_used_r[head_bank_r]),
+      .i_search_done   (head_done),
+      .i_search_desc   (head_slot.desc),
+      .i_search_ref    (head_slot.has_ref),
+      .i_search_lost   (head_slot.lost),
+      .i_search_range  (head_slot.range),
+      .i_search_size   (head_slot.size),
+      .i_search_block_x(head_slot.block_x),
+      .i_search_block_y(head_slot.block_y),
       .i_best_x        (best_x),
       .i_best_y        (best_y),
       .o_move          (result_move),
@@ -726,17 +806,6 @@ module vtnr_coarse
       .o_post          (o_post),
       .i_post_handle   (i_post_handle)
   );
-
-  // left neighbour vector for the next search
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      left_x_r <= '0;
-      left_y_r <= '0;
-    end else if (result_move && search_ref_r) begin
-      left_x_r <= best_x;
-      left_y_r <= best_y;
-    end
-  end
 
   // ===========================================================================
   // Assertions
@@ -781,7 +850,7 @@ module vtnr_coarse
   end
 
   assign track_out    = '{o_desc.ctx, o_desc.rowseq, o_desc.bx, o_desc.by};
-  assign result_steps = vec_comp_t'(search_steps_r);
+  assign result_steps = vec_comp_t'(head_slot.steps);
 
   a_desc_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -789,10 +858,10 @@ module vtnr_coarse
   a_desc_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_count_r <= ($clog2(
       TRACK
-  ) + 1)'(IN_DEPTH + OUT_DEPTH + 3));
+  ) + 1)'(IN_DEPTH + OUT_DEPTH + 4));
   a_coarse_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_move && search_ref_r |-> (vec_comp_t'(best_x) >= -result_steps) &&
+    result_move && head_slot.has_ref |-> (vec_comp_t'(best_x) >= -result_steps) &&
                                     (vec_comp_t'(best_x) <= result_steps) &&
                                     (vec_comp_t'(best_y) >= -result_steps) &&
                                     (vec_comp_t'(best_y) <= result_steps));

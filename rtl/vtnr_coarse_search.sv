@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_coarse_search.sv : full search over decimated displacements
+// vtnr_coarse_search.sv : plain SADs of every coarse candidate
 // =============================================================================
 
 module vtnr_coarse_search
@@ -13,20 +13,15 @@ module vtnr_coarse_search
     input logic i_rst_n,
 
     // one block, taken when i_start is high and o_busy low
-    input logic                                              i_start,
-    input logic        [WINDOW-1:0][WINDOW-1:0][PIXEL_W-1:0] i_window,         // [row][column]
-    input logic        [       3:0][       3:0][PIXEL_W-1:0] i_cur,            // [line][sample]
-    input logic        [       3:0][       1:0]              i_column_offset,
-    input logic        [       3:0][       1:0]              i_row_offset,
-    input logic        [       2:0]                          i_steps,          // C, 1 to 4
-    input logic signed [STEP_W-1:0]                          i_left_x,
-    input logic signed [STEP_W-1:0]                          i_left_y,
-    input logic        [       7:0]                          i_penalty,
+    input logic                                       i_start,
+    input logic [WINDOW-1:0][WINDOW-1:0][PIXEL_W-1:0] i_window,         // [row][column]
+    input logic [       3:0][       3:0][PIXEL_W-1:0] i_cur,            // [line][sample]
+    input logic [       3:0][       1:0]              i_column_offset,
+    input logic [       3:0][       1:0]              i_row_offset,
+    input logic [       2:0]                          i_steps,          // C, 1 to 4
 
-    output logic                     o_busy,
-    output logic                     o_done,
-    output logic signed [STEP_W-1:0] o_best_x,
-    output logic signed [STEP_W-1:0] o_best_y,
+    output logic o_busy,
+    output logic o_done,  // with the last SADs
 
     // plain SAD of every candidate, two a cycle
     output logic        [1:0]              o_sad_valid,
@@ -36,36 +31,15 @@ module vtnr_coarse_search
 );
 
   localparam int unsigned COL_W = $clog2(WINDOW);
-  localparam int unsigned DIST_W = STEP_W + 1;  // 0 to 16
   localparam int unsigned QUAD_W = PIXEL_W + 2;
-  localparam int unsigned PEN_W = 8 + DIST_W;
-  localparam int unsigned COST_W = PIXEL_W + 5;
-  localparam int unsigned DEPTH = 6;  // last issue to best register
+  localparam int unsigned DEPTH = 4;  // last issue to last SADs
 
   typedef logic signed [STEP_W-1:0] step_t;
-  typedef logic signed [STEP_W:0] delta_t;
 
   typedef struct packed {
-    step_t             x;
-    step_t             y;
-    logic [DIST_W-1:0] size;  // |x| + |y|
+    step_t x;
+    step_t y;
   } cand_t;
-
-  function automatic logic [DIST_W-1:0] distance(input delta_t dx, input delta_t dy);
-    delta_t ax;
-    delta_t ay;
-    ax = (dx < 0) ? -dx : dx;
-    ay = (dy < 0) ? -dy : dy;
-    return DIST_W'(ax) + DIST_W'(ay);
-  endfunction
-
-  // An earlier candidate keeps its place on a full tie, which gives the
-  // raster-order rule without comparing positions.
-  function automatic logic later_wins(
-      input logic [COST_W-1:0] early_cost, input logic [DIST_W-1:0] early_size,
-      input logic [COST_W-1:0] late_cost, input logic [DIST_W-1:0] late_size);
-    return (late_cost < early_cost) || ((late_cost == early_cost) && (late_size < early_size));
-  endfunction
 
   // ===========================================================================
   // Block registers
@@ -76,9 +50,6 @@ module vtnr_coarse_search
   logic  [       3:0][       1:0]              column_offset_r;
   logic  [       3:0][       1:0]              row_offset_r;
   step_t                                       steps_r;
-  step_t                                       left_x_r;
-  step_t                                       left_y_r;
-  logic  [       7:0]                          penalty_r;
 
   logic                                        take;
   logic                                        issue_r;
@@ -95,9 +66,6 @@ module vtnr_coarse_search
       column_offset_r <= i_column_offset;
       row_offset_r    <= i_row_offset;
       steps_r         <= step_t'(i_steps);
-      left_x_r        <= i_left_x;
-      left_y_r        <= i_left_y;
-      penalty_r       <= i_penalty;
     end
   end
 
@@ -128,11 +96,9 @@ module vtnr_coarse_search
   always_comb begin
     first.x      = cand_x_r;
     first.y      = cand_y_r;
-    first.size   = distance(delta_t'(cand_x_r), delta_t'(cand_y_r));
     second_wraps = (cand_x_r == steps_r);
     second.x     = second_wraps ? -steps_r : cand_x_r + 1'b1;
     second.y     = second_wraps ? cand_y_r + 1'b1 : cand_y_r;
-    second.size  = distance(delta_t'(second.x), delta_t'(second.y));
     walk_last    = (cand_x_r == steps_r) && (cand_y_r == steps_r);
     second_valid = issue_r && !walk_last;
     next_x       = cand_x_r + step_t'(2);
@@ -174,30 +140,19 @@ module vtnr_coarse_search
   logic [1:0] valid_s2_r;
   logic [1:0] valid_s3_r;
   logic [1:0] valid_s4_r;
-  logic       valid_s5_r;
-  logic       best_valid_r;
-  logic       best_update;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_s1_r   <= '0;
-      valid_s2_r   <= '0;
-      valid_s3_r   <= '0;
-      valid_s4_r   <= '0;
-      valid_s5_r   <= 1'b0;
-      best_valid_r <= 1'b0;
-      drain_r      <= '0;
+      valid_s1_r <= '0;
+      valid_s2_r <= '0;
+      valid_s3_r <= '0;
+      valid_s4_r <= '0;
+      drain_r    <= '0;
     end else begin
       valid_s1_r <= {second_valid, issue_r};
       valid_s2_r <= valid_s1_r;
       valid_s3_r <= valid_s2_r;
       valid_s4_r <= valid_s3_r;
-      valid_s5_r <= valid_s4_r[0];
-      if (take) begin
-        best_valid_r <= 1'b0;
-      end else if (best_update) begin
-        best_valid_r <= 1'b1;
-      end
       drain_r <= {drain_r[DEPTH-2:0], issue_r && walk_last};
     end
   end
@@ -256,23 +211,17 @@ module vtnr_coarse_search
   end
 
   // ===========================================================================
-  // Stages 3 and 4: sums and penalty
+  // Stages 3 and 4: sums
   // ===========================================================================
 
   cand_t [1:0]                          cand_s3_r;
   logic  [1:0][        3:0][QUAD_W-1:0] quad_s3_r;
-  logic  [1:0][  PEN_W-1:0]             pen_s3_r;
   cand_t [1:0]                          cand_s4_r;
-  logic  [1:0][ COST_W-1:0]             cost_s4_r;
   logic  [1:0][PLAIN_W-1:0]             plain_s4_r;
 
   always_ff @(posedge i_clk) begin
     cand_s3_r <= cand_s2_r;
     for (int c = 0; c < 2; c++) begin
-      pen_s3_r[c] <= PEN_W'(penalty_r) * PEN_W'(distance(
-          delta_t'(cand_s2_r[c].x) - delta_t'(left_x_r),
-          delta_t'(cand_s2_r[c].y) - delta_t'(left_y_r)
-      ));
       for (int q = 0; q < 4; q++) begin
         quad_s3_r[c][q] <= QUAD_W'(diff_s2_r[c][4*q]) + QUAD_W'(diff_s2_r[c][4*q+1]) +
                            QUAD_W'(diff_s2_r[c][4*q+2]) + QUAD_W'(diff_s2_r[c][4*q+3]);
@@ -283,37 +232,8 @@ module vtnr_coarse_search
   always_ff @(posedge i_clk) begin
     cand_s4_r <= cand_s3_r;
     for (int c = 0; c < 2; c++) begin
-      cost_s4_r[c] <= COST_W'(quad_s3_r[c][0]) + COST_W'(quad_s3_r[c][1]) +
-                      COST_W'(quad_s3_r[c][2]) + COST_W'(quad_s3_r[c][3]) +
-                      COST_W'(pen_s3_r[c]);
       plain_s4_r[c] <= PLAIN_W'(quad_s3_r[c][0]) + PLAIN_W'(quad_s3_r[c][1]) +
                        PLAIN_W'(quad_s3_r[c][2]) + PLAIN_W'(quad_s3_r[c][3]);
-    end
-  end
-
-  // ===========================================================================
-  // Stages 5 and 6: pair winner, then running best
-  // ===========================================================================
-
-  cand_t              pair_s5_r;
-  logic  [COST_W-1:0] pair_cost_s5_r;
-  cand_t              best_r;
-  logic  [COST_W-1:0] best_cost_r;
-  logic               pair_second;
-
-  assign pair_second = valid_s4_r[1] && later_wins(
-      cost_s4_r[0], cand_s4_r[0].size, cost_s4_r[1], cand_s4_r[1].size
-  );
-  assign best_update = valid_s5_r && (!best_valid_r || later_wins(
-      best_cost_r, best_r.size, pair_cost_s5_r, pair_s5_r.size
-  ));
-
-  always_ff @(posedge i_clk) begin
-    pair_s5_r      <= pair_second ? cand_s4_r[1] : cand_s4_r[0];
-    pair_cost_s5_r <= pair_second ? cost_s4_r[1] : cost_s4_r[0];
-    if (best_update) begin
-      best_r      <= pair_s5_r;
-      best_cost_r <= pair_cost_s5_r;
     end
   end
 
@@ -321,10 +241,8 @@ module vtnr_coarse_search
   // Completion
   // ===========================================================================
 
-  assign o_busy   = issue_r || (|drain_r);
-  assign o_done   = drain_r[DEPTH-1];
-  assign o_best_x = best_r.x;
-  assign o_best_y = best_r.y;
+  assign o_busy = issue_r || (|drain_r);
+  assign o_done = drain_r[DEPTH-1];
 
   always_comb begin
     o_sad_valid = valid_s4_r;
@@ -359,11 +277,8 @@ module vtnr_coarse_search
                 (cand_y_r >= -steps_r) && (cand_y_r <= steps_r));
   a_all_evaluated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |-> evaluated_r == 32'((2 * steps_r + 1) * (2 * steps_r + 1)));
-  a_best_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |-> best_valid_r && (o_best_x >= -steps_r) && (o_best_x <= steps_r) &&
-               (o_best_y >= -steps_r) && (o_best_y <= steps_r));
+    o_done |-> evaluated_r + 32'(valid_s4_r[0]) + 32'(valid_s4_r[1]) ==
+               32'((2 * steps_r + 1) * (2 * steps_r + 1)));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
 `endif

@@ -12,15 +12,12 @@ module vtnr_coarse_surface
     input logic i_clk,
     input logic i_rst_n,
 
-    // plain SADs of the search in progress, two a cycle
-    input logic                           i_search_start,
-    input logic        [1:0]              i_sad_valid,
-    input logic signed [1:0][ STEP_W-1:0] i_sad_x,
-    input logic signed [1:0][ STEP_W-1:0] i_sad_y,
-    input logic        [1:0][PLAIN_W-1:0] i_sad,
+    // plain SADs of both banks, held until stage 2 has read them
+    input logic [1:0][2*MAX_COARSE:0][2*MAX_COARSE:0][PLAIN_W-1:0] i_table,
 
     // winner of the search that has just finished
     input logic                     i_start,
+    input logic                     i_bank,
     input logic signed [STEP_W-1:0] i_best_x,
     input logic signed [STEP_W-1:0] i_best_y,
     input logic        [       2:0] i_steps,
@@ -56,34 +53,9 @@ module vtnr_coarse_surface
     return select;
   endfunction
 
-  // ===========================================================================
-  // SAD table
-  // ===========================================================================
+  grid_t [1:0] sad_table;
 
-  // Two banks, so the next block's search writes one while the offset of the
-  // block before it is read from the other.
-  grid_t [1:0] sad_table_r;
-  logic        write_bank_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_bank_r <= 1'b0;
-    end else if (i_search_start) begin
-      write_bank_r <= !write_bank_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [INDEX_W-1:0] row;
-    logic [INDEX_W-1:0] column;
-    for (int c = 0; c < 2; c++) begin
-      row    = INDEX_W'(i_sad_y[c] + step_t'(MAX_COARSE));
-      column = INDEX_W'(i_sad_x[c] + step_t'(MAX_COARSE));
-      if (i_sad_valid[c]) begin
-        sad_table_r[write_bank_r][row][column] <= i_sad[c];
-      end
-    end
-  end
+  assign sad_table = i_table;
 
   // ===========================================================================
   // Pipeline valids
@@ -110,7 +82,7 @@ module vtnr_coarse_surface
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      read_bank_r <= write_bank_r;
+      read_bank_r <= i_bank;
       best_x_r    <= i_best_x;
       best_y_r    <= i_best_y;
       steps_r     <= step_t'(i_steps);
@@ -141,10 +113,10 @@ module vtnr_coarse_surface
     plus_row  = hot(near_t'(i_best_y) + near_t'(1));
     for (int bank = 0; bank < 2; bank++) begin
       for (int index = 0; index < GRID; index++) begin
-        row_hot_r[bank][index]       <= {GRID{row[index] && (write_bank_r == 1'(bank))}};
+        row_hot_r[bank][index]       <= {GRID{row[index] && (i_bank == 1'(bank))}};
         column_hot_r[bank][index]    <= column;
-        minus_row_hot_r[bank][index] <= minus_row[index] && (write_bank_r == 1'(bank));
-        plus_row_hot_r[bank][index]  <= plus_row[index] && (write_bank_r == 1'(bank));
+        minus_row_hot_r[bank][index] <= minus_row[index] && (i_bank == 1'(bank));
+        plus_row_hot_r[bank][index]  <= plus_row[index] && (i_bank == 1'(bank));
       end
     end
     centre_column_hot_r <= column;
@@ -165,7 +137,7 @@ module vtnr_coarse_surface
       winner_row[column] = '0;
       for (int bank = 0; bank < 2; bank++) begin
         for (int row = 0; row < GRID; row++) begin
-          winner_row[column] |= sad_table_r[bank][row][column] &
+          winner_row[column] |= sad_table[bank][row][column] &
                                 {PLAIN_W{row_hot_r[bank][row][column]}};
         end
       end
@@ -174,7 +146,7 @@ module vtnr_coarse_surface
       for (int row = 0; row < GRID; row++) begin
         winner_column[bank][row] = '0;
         for (int column = 0; column < GRID; column++) begin
-          winner_column[bank][row] |= sad_table_r[bank][row][column] &
+          winner_column[bank][row] |= sad_table[bank][row][column] &
                                       {PLAIN_W{column_hot_r[bank][row][column]}};
         end
       end
@@ -386,7 +358,7 @@ module vtnr_coarse_surface
   end
 
   always_ff @(posedge i_clk) begin
-    centre_expected_r <= sad_table_r[read_bank_r][INDEX_W'(best_y_r + step_t'(MAX_COARSE))]
+    centre_expected_r <= sad_table[read_bank_r][INDEX_W'(best_y_r + step_t'(MAX_COARSE))]
                                     [INDEX_W'(best_x_r + step_t'(MAX_COARSE))];
   end
 
@@ -402,11 +374,6 @@ module vtnr_coarse_surface
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[0] |-> (best_x_r >= -steps_r) && (best_x_r <= steps_r) &&
                    (best_y_r >= -steps_r) && (best_y_r <= steps_r));
-  a_read_bank_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[0] && (i_sad_valid != '0) |-> write_bank_r != read_bank_r);
-  a_start_spaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !i_search_start);
   a_select_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> selects_one_hot);
   a_centre_read :

@@ -5,6 +5,7 @@ rtl/vtnr_ram_1r1w.sv
 rtl/vtnr_coarse_cur.sv
 rtl/vtnr_coarse_band.sv
 rtl/vtnr_coarse_search.sv
+rtl/vtnr_coarse_select.sv
 rtl/vtnr_coarse_surface.sv
 rtl/vtnr_coarse_result.sv
 rtl/vtnr_coarse.sv
