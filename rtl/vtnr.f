@@ -36,6 +36,7 @@ rtl/vtnr_cache.sv
 rtl/vtnr_sad_array.sv
 rtl/vtnr_coarse_cur.sv
 rtl/vtnr_coarse_band.sv
+rtl/vtnr_coarse_load.sv
 rtl/vtnr_coarse_search.sv
 rtl/vtnr_coarse_select.sv
 rtl/vtnr_coarse_surface.sv
