@@ -41,12 +41,13 @@ module vtnr_coarse
     input  logic                     i_rd_err
 );
 
-  localparam int unsigned WINDOW = 4 + 2 * MAX_COARSE;  // 12
+  localparam int unsigned ROWS = 4 + 2 * MAX_COARSE;  // 12
+  localparam int unsigned COLUMNS = 8 + 2 * MAX_COARSE;  // 16
   localparam int unsigned STEP_W = 4;
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned FINE_MARGIN = 3;
-  localparam int unsigned PLAIN_W = PIXEL_W + 4;
+  localparam int unsigned PLAIN_W = PIXEL_W + 6;
   localparam int unsigned SUBSAMPLE_W = 3;
   localparam int unsigned PEN_W = PENALTY_W + 9;
   localparam int unsigned GRID = 2 * MAX_COARSE + 1;
@@ -58,19 +59,20 @@ module vtnr_coarse
   // Block load
   // ===========================================================================
 
-  logic                                         buffer_full;
-  logic                                         transfer;
-  desc_t                                        load_desc;
-  logic                                         has_ref;
-  logic                                         block16;
-  logic                                         load_lost;
-  logic  [        2:0]                          steps;
-  logic  [RANGE_W-1:0]                          range;
-  logic  [  PEN_W-1:0]                          pen;
-  logic  [ WINDOW-1:0][WINDOW-1:0][PIXEL_W-1:0] window;
-  logic  [        3:0][       3:0][PIXEL_W-1:0] cur;
-  logic  [        3:0][       1:0]              column_offset;
-  logic  [        3:0][       1:0]              row_offset;
+  logic                                          buffer_full;
+  logic                                          transfer;
+  desc_t                                         load_desc;
+  logic                                          has_ref;
+  logic                                          block16;
+  logic                                          load_lost;
+  logic                                          zero_mean;
+  logic  [        2:0]                           steps;
+  logic  [RANGE_W-1:0]                           range;
+  logic  [  PEN_W-1:0]                           pen;
+  logic  [   ROWS-1:0][COLUMNS-1:0][PIXEL_W-1:0] window;
+  logic  [        3:0][        7:0][PIXEL_W-1:0] cur;
+  logic  [        7:0][        2:0]              column_offset;
+  logic  [        3:0][        1:0]              row_offset;
 
   vtnr_coarse_load u_load (
       .i_clk          (i_clk),
@@ -95,6 +97,7 @@ module vtnr_coarse
       .o_has_ref      (has_ref),
       .o_block16      (block16),
       .o_lost         (load_lost),
+      .o_zero_mean    (zero_mean),
       .o_steps        (steps),
       .o_range        (range),
       .o_pen          (pen),
@@ -231,6 +234,8 @@ module vtnr_coarse
       .i_column_offset(column_offset),
       .i_row_offset   (row_offset),
       .i_steps        (steps),
+      .i_wide         (!block16),
+      .i_zero_mean    (zero_mean),
       .o_busy         (search_busy),
       .o_done         (search_done),
       .o_sad_valid    (sad_valid),

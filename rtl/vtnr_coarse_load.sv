@@ -5,7 +5,8 @@
 module vtnr_coarse_load
   import vtnr_pkg::*;
 #(
-    localparam int unsigned WINDOW = 4 + 2 * MAX_COARSE,  // 12
+    localparam int unsigned ROWS    = 4 + 2 * MAX_COARSE,  // 12 window rows
+    localparam int unsigned COLUMNS = 8 + 2 * MAX_COARSE,  // 16 window columns
     localparam int unsigned PEN_W  = PENALTY_W + 9
 ) (
     input logic i_clk,
@@ -33,25 +34,26 @@ module vtnr_coarse_load
     input  logic                     i_rd_err,
 
     // loaded block, held until i_transfer
-    output logic                                         o_full,
-    input  logic                                         i_transfer,
-    output desc_t                                        o_desc,
-    output logic                                         o_has_ref,
-    output logic                                         o_block16,
-    output logic                                         o_lost,
-    output logic  [        2:0]                          o_steps,
-    output logic  [RANGE_W-1:0]                          o_range,
-    output logic  [  PEN_W-1:0]                          o_pen,
-    output logic  [ WINDOW-1:0][WINDOW-1:0][PIXEL_W-1:0] o_window,         // [row][column]
-    output logic  [        3:0][       3:0][PIXEL_W-1:0] o_cur,            // [line][sample]
-    output logic  [        3:0][       1:0]              o_column_offset,
-    output logic  [        3:0][       1:0]              o_row_offset
+    output logic                                          o_full,
+    input  logic                                          i_transfer,
+    output desc_t                                         o_desc,
+    output logic                                          o_has_ref,
+    output logic                                          o_block16,
+    output logic                                          o_lost,
+    output logic                                          o_zero_mean,
+    output logic  [        2:0]                           o_steps,
+    output logic  [RANGE_W-1:0]                           o_range,
+    output logic  [  PEN_W-1:0]                           o_pen,
+    output logic  [   ROWS-1:0][COLUMNS-1:0][PIXEL_W-1:0] o_window,         // [row][column]
+    output logic  [        3:0][        7:0][PIXEL_W-1:0] o_cur,            // [line][sample]
+    output logic  [        7:0][        2:0]              o_column_offset,
+    output logic  [        3:0][        1:0]              o_row_offset
 );
 
   localparam int unsigned LINE_BEATS = MAX_WIDTH / (DEC_FACTOR * STRIP_PIXELS);
   localparam int unsigned LINE_BEAT_W = $clog2(LINE_BEATS);
   localparam int unsigned BAND_W = $clog2(DEC_BAND_ROWS);
-  localparam int unsigned ROW_W = $clog2(WINDOW);
+  localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned SEL_W = $clog2(2 * STRIP_PIXELS);
   localparam int unsigned DEC_POS_W = DEC_W + 2;
   localparam int unsigned IN_DEPTH = 2;
@@ -254,25 +256,26 @@ module vtnr_coarse_load
   dec_pos_t                                    dec_width_max_r;
   dec_pos_t                                    dec_height_max_r;
   dec_pos_t                                    row_first_r;
-  dec_pos_t [            3:0]                  support_x_r;
+  dec_pos_t [            7:0]                  support_x_r;
   dec_pos_t [            3:0]                  support_y_r;
   logic     [            3:0][DEC_GROUP_W-1:0] group_r;
-  logic     [            3:0][            1:0] column_offset_r;
+  logic     [            7:0][            2:0] column_offset_r;
   logic     [            3:0][            1:0] row_offset_r;
   logic     [LINE_BEAT_W-1:0]                  cur_beat_first_r;
   logic     [LINE_BEAT_W-1:0]                  cur_beat_second_r;
   logic                                        cur_two_r;
-  logic     [            3:0][      SEL_W-1:0] cur_select_r;
+  logic     [            7:0][      SEL_W-1:0] cur_select_r;
   dec_pos_t                                    band_first_r;
   logic     [      ROW_W-1:0]                  band_last_row_r;
   logic     [      DEC_W-1:0]                  band_last_line_r;
   logic     [LINE_BEAT_W-1:0]                  band_beat_first_r;
   logic     [LINE_BEAT_W-1:0]                  band_beat_second_r;
   logic                                        band_two_r;
-  logic     [     WINDOW-1:0][      SEL_W-1:0] band_select_r;
+  logic     [    COLUMNS-1:0][      SEL_W-1:0] band_select_r;
   logic     [     SLOT_W-1:0]                  ref_slot_r;
   logic     [    RANGE_W-1:0]                  range_r;
   logic     [      PEN_W-1:0]                  pen_r;
+  logic                                        zero_mean_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -299,12 +302,14 @@ module vtnr_coarse_load
         y_base = dec_pos_t'({load_desc_r.by, 2'b00});
         row_first_r <= y_base;
       end else begin
-        x_base = dec_pos_t'({load_desc_r.bx, 1'b0}) - dec_pos_t'(1);
+        x_base = dec_pos_t'({load_desc_r.bx, 1'b0}) - dec_pos_t'(3);
         y_base = dec_pos_t'({load_desc_r.by, 1'b0}) - dec_pos_t'(2);
         row_first_r <= dec_pos_t'({load_desc_r.by, 1'b0});
       end
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 8; k++) begin
         support_x_r[k] <= clamp(x_base + dec_pos_t'(k), width_max);
+      end
+      for (int k = 0; k < 4; k++) begin
         support_y_r[k] <= clamp(y_base + dec_pos_t'(k), height_max);
       end
 
@@ -313,9 +318,10 @@ module vtnr_coarse_load
       dec_height_max_r <= height_max;
       ref_slot_r <= i_ctx_table[load_desc_r.ctx].ref_slot[0];
       range_r <= i_ctx_table[load_desc_r.ctx].cfg.search_range;
-      pen_r <= PEN_W'(i_ctx_table[load_desc_r.ctx].cfg.penalty) << depth_shift(
+      pen_r <= PEN_W'(i_ctx_table[load_desc_r.ctx].cfg.penalty) << (depth_shift(
           i_ctx_table[load_desc_r.ctx].cfg.depth
-      );
+      ) + 4'(!i_ctx_table[load_desc_r.ctx].cfg.block16));
+      zero_mean_r <= i_ctx_table[load_desc_r.ctx].cfg.angles >= ANGLES_W'(2);
     end
   end
 
@@ -324,20 +330,24 @@ module vtnr_coarse_load
     dec_pos_t x_last;
     dec_pos_t column;
     dec_pos_t line_first;
+    dec_pos_t support_last;
     if (load_state_r == LOAD_PLACE) begin
-      for (int k = 0; k < 4; k++) begin
-        column_offset_r[k] <= 2'(support_x_r[k] - support_x_r[0]);
-        row_offset_r[k]    <= 2'(support_y_r[k] - support_y_r[0]);
-        group_r[k]         <= load_desc_r.dec_group + DEC_GROUP_W'(support_y_r[k] - row_first_r);
+      support_last = block16_r ? support_x_r[3] : support_x_r[7];
+      for (int k = 0; k < 8; k++) begin
+        column_offset_r[k] <= 3'(support_x_r[k] - support_x_r[0]);
         cur_select_r[k]    <= SEL_W'(support_x_r[k] - {support_x_r[0][DEC_POS_W-1:4], 4'b0000});
       end
+      for (int k = 0; k < 4; k++) begin
+        row_offset_r[k] <= 2'(support_y_r[k] - support_y_r[0]);
+        group_r[k]      <= load_desc_r.dec_group + DEC_GROUP_W'(support_y_r[k] - row_first_r);
+      end
       cur_beat_first_r  <= LINE_BEAT_W'(support_x_r[0] >> 4);
-      cur_beat_second_r <= LINE_BEAT_W'(support_x_r[3] >> 4);
-      cur_two_r         <= (support_x_r[0] >> 4) != (support_x_r[3] >> 4);
+      cur_beat_second_r <= LINE_BEAT_W'(support_last >> 4);
+      cur_two_r         <= (support_x_r[0] >> 4) != (support_last >> 4);
 
       x_first = clamp(support_x_r[0] - dec_pos_t'(steps_r), dec_width_max_r);
-      x_last  = clamp(support_x_r[3] + dec_pos_t'(steps_r), dec_width_max_r);
-      for (int k = 0; k < WINDOW; k++) begin
+      x_last  = clamp(support_last + dec_pos_t'(steps_r), dec_width_max_r);
+      for (int k = 0; k < COLUMNS; k++) begin
         column = clamp(support_x_r[0] - dec_pos_t'(steps_r) + dec_pos_t'(k), dec_width_max_r);
         band_select_r[k] <= SEL_W'(column - {x_first[DEC_POS_W-1:4], 4'b0000});
       end
@@ -525,10 +535,10 @@ module vtnr_coarse_load
   // Load buffer
   // ===========================================================================
 
-  logic  [WINDOW-1:0][WINDOW-1:0][PIXEL_W-1:0] buffer_window_r;
-  logic  [       3:0][       3:0][PIXEL_W-1:0] buffer_cur_r;
-  pair_t                                       band_pair;
-  pair_t                                       cur_pair;
+  logic  [ROWS-1:0][COLUMNS-1:0][PIXEL_W-1:0] buffer_window_r;
+  logic  [     3:0][        7:0][PIXEL_W-1:0] buffer_cur_r;
+  pair_t                                      band_pair;
+  pair_t                                      cur_pair;
 
   // The second beat, or the only one, is the RAM output of this cycle.
   assign band_pair = {band_rd_data, band_data_half_r ? band_hold_r : band_rd_data};
@@ -536,12 +546,12 @@ module vtnr_coarse_load
 
   always_ff @(posedge i_clk) begin
     if (band_data_r && band_data_end_r) begin
-      for (int k = 0; k < WINDOW; k++) begin
+      for (int k = 0; k < COLUMNS; k++) begin
         buffer_window_r[band_data_row_r][k] <= band_pair[band_select_r[k]];
       end
     end
     if (cur_data_r && cur_data_end_r) begin
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 8; k++) begin
         buffer_cur_r[cur_data_line_r][k] <= cur_pair[cur_select_r[k]];
       end
     end
@@ -597,6 +607,7 @@ module vtnr_coarse_load
   assign o_steps         = steps_r;
   assign o_range         = range_r;
   assign o_pen           = pen_r;
+  assign o_zero_mean     = zero_mean_r;
   assign o_window        = buffer_window_r;
   assign o_cur           = buffer_cur_r;
   assign o_column_offset = column_offset_r;

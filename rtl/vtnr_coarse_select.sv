@@ -6,7 +6,7 @@ module vtnr_coarse_select
   import vtnr_pkg::*;
 #(
     localparam int unsigned STEP_W  = 4,                  // signed decimated pixels, -4 to 4
-    localparam int unsigned PLAIN_W = PIXEL_W + 4,        // SAD of 16 decimated samples
+    localparam int unsigned PLAIN_W = PIXEL_W + 6,        // SAD of up to 32 samples
     localparam int unsigned PEN_W   = PENALTY_W + 9,      // PENALTY x 2^(D - 8) x N / 16
     localparam int unsigned GRID    = 2 * MAX_COARSE + 1  // 9
 ) (

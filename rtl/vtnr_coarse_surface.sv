@@ -6,7 +6,7 @@ module vtnr_coarse_surface
   import vtnr_pkg::*;
 #(
     localparam int unsigned STEP_W      = 4,            // signed decimated pixels, -4 to 4
-    localparam int unsigned PLAIN_W     = PIXEL_W + 4,  // SAD of 16 decimated samples
+    localparam int unsigned PLAIN_W     = PIXEL_W + 6,  // SAD of up to 32 samples
     localparam int unsigned SUBSAMPLE_W = 3             // signed full pixels, -2 to 2
 ) (
     input logic i_clk,
