@@ -55,9 +55,11 @@ Tile cache         vtnr_cache,               Four per-reference tile caches,
                    vtnr_cache_fill,
                    vtnr_cache_port
 Coarse estimator   vtnr_coarse,              Current decimated ring, decimated
-                   vtnr_coarse_cur,          band of frame t-1, search pipe
-                   vtnr_coarse_band,
-                   vtnr_coarse_search,       SAD table
+                   vtnr_coarse_load,         band of frame t-1, load buffer,
+                   vtnr_coarse_cur,          SAD pipe, two SAD banks, row
+                   vtnr_coarse_band,         store, compare tree
+                   vtnr_coarse_search,
+                   vtnr_coarse_select,
                    vtnr_coarse_surface,
                    vtnr_coarse_result
 Fine estimator     vtnr_fine,                Current block and window buffers,
@@ -564,18 +566,24 @@ a_w_length                     Every W burst has AWLEN plus one beats
 11 Coarse Estimator
 ===================
 
-The coarse estimator (``vtnr_coarse``) takes descriptors through a two-entry
-input queue into a load stage, which works out the block's decimated support,
-its band window and its ring groups in two register stages, and copies the
-support and the window from the current ring and the band into a load buffer. The search
-(``vtnr_coarse_search``) then takes the whole buffer, so the next block loads
-while this one is searched. A result stage sets ``coarse`` and ``centre``, ORs a sticky
+The coarse estimator (``vtnr_coarse``) has four parts in a row. The load
+stage (``vtnr_coarse_load``) takes descriptors through a two-entry input
+queue, works out the block's decimated support, its band window and its ring
+groups in two register stages, and copies the support and the window from
+the current ring and the band into a load buffer. The SAD pipe
+(``vtnr_coarse_search``) takes the whole buffer and writes the SAD of every
+candidate into one of two banks. The select stage (``vtnr_coarse_select``)
+forms the block's predicted vector, adds the penalty to the 81 SADs of the
+bank and picks the winner. A result stage sets ``coarse`` and ``centre``, ORs a sticky
 per-context flag into ``failed[0]`` and sets ``coarse_lost`` and ``v1_lost``
 when the block's own band lines failed. It posts the fine window of frame t-1
 around the centre to cache 0 and holds the block until the post is taken, then writes the
 returned handle into ``handle[0]``, sets ``posted[0]`` and feeds an output
 queue of eight descriptors. The output queue lets the coarse
 estimator run about one DRAM round trip ahead of the fine estimator.
+
+11.1 Load
+---------
 
 The current ring (``vtnr_coarse_cur``) holds 16 decimated lines of the
 current frames in a 1R1W RAM of 1,024 words, with a present bit per group set
@@ -598,20 +606,110 @@ the slot's commit counter allow, so the first block of a frame does not wait
 for the previous frame's reads to drain. Contexts are given round robin with
 consecutive frame numbers (section 3.1), which the band relies on.
 
-The search keeps a 12 x 12 window of decimated samples whose rows shift up as
-the search moves down, evaluates two candidates a cycle on 32
-absolute-difference units, and applies the penalty and the tie rules. It takes
-``(2C + 1)^2 / 2 + 8`` cycles a block, and the next search waits for the
-winner because the winner is the next block's left vector. The search also
-hands the plain SAD of every candidate, without the penalty, to the SAD table
-(``vtnr_coarse_surface``), two a cycle from its sum stage.
+The load stage reads the block's context when it takes the descriptor, so
+the context must be written before the first descriptor of its frame
+arrives. The scheduler guarantees this because a row is issued only once its
+lines are in the line buffer.
 
-The SAD table holds two banks of 9 x 9 plain SADs of 20 bits, 3,240 bits of
-flops. The search writes one bank while the offset of the block before it is
-read from the other, and the bank changes at every search start. When a block
-moves into the result stage, the table reads the winner's SAD and those of
-its four neighbours in one cycle and forms the offset of each axis in the
-stages listed below, with no divide. The result stage then adds the offset to
+The support is 4 decimated lines by 4 columns at 16x16 and by 8 columns at
+8x8, in both cases with every position clamped to the decimated frame. At 8x8
+the columns run from three left of the block's two to three right of them,
+and the lines are the block's two and the two above. The load buffer holds a
+window of 12 lines by 16 columns and the support of 4 x 8 samples, of which
+16x16 uses 12 x 12 and 4 x 4.
+
+11.2 SAD pipe
+-------------
+
+The SAD pipe evaluates two candidates a cycle in raster order on 64
+absolute-difference units, of which 16x16 uses 32. Its window rows shift up
+as the walk moves down, so a pair reads only rows 0 to 4. It takes a new
+block 9 cycles after its last pair, so a block occupies it for
+``ceil((2C + 1)^2 / 2) + 9`` cycles, 50 at C = 4. The table below lists its stages.
+
+===== ===============================================================
+Stage Work
+===== ===============================================================
+1     Reference samples of both candidates picked from the window
+2     ref - cur per sample, and the reference sums of each four samples
+3     Pairs of those sums, the first with N / 2 - Sc added
+4     Sr - Sc + N / 2 and the level offset, an arithmetic shift by 4 or
+      5 bits, or zero with one angle
+5     Absolute deviation ``|ref - cur - off|`` per sample
+6     Sums of four deviations
+7     Sums of four of those
+8     SAD of the candidate, written to its bank in the next cycle
+===== ===============================================================
+
+The current sum Sc is formed from the support in the two cycles after the
+block is taken, which is in time for the first pair at stage 3. With one
+angle the offset is zero and every SAD is the plain SAD of release 1.1's
+support. SADs are 22 bits wide, enough for 32 deviations of 17 bits.
+
+11.3 Banks and block slots
+--------------------------
+
+Past the load buffer a block holds one of two slots, each with its own bank
+of 9 x 9 SADs. The SAD pipe fills the bank of one block while the block
+before it runs the select stage or waits for the result stage. The select
+stage takes blocks in order, and a block enters it only once the block
+before it has moved into the result stage, because the prediction needs the
+left block's winner. A slot is freed two cycles after its block moves on,
+once the sub-sample offset has read its bank. The banks hold 3,564 bits of
+flops.
+
+11.4 Row store and prediction
+-----------------------------
+
+The row store is a 1R1W RAM of one entry per block column (512 entries of 8
+bits, the x and y components of 4 bits each). The winner of every block is
+written to its column one cycle after it is decided, as zero where the
+block's band lines failed. When the SAD pipe takes a block, the store reads
+the entries of the block's column and of the column to its right. Every
+block at least two places earlier in block order has written its entry by
+then. An entry of the block just before (in a frame one or two blocks wide)
+is taken from the winner register instead, which also supplies the left
+vector.
+
+In the first block row of a frame the prediction is the left vector, or zero
+for the first block. In later rows it is the median of the left, above and
+above-right vectors per component, with the above vector taken for the left
+one in the first column and for the above-right one in the last column.
+
+11.5 Select loop
+----------------
+
+The penalty of a block is PENALTY x 2^(D - 8) x N / 16 (17 bits), formed in
+the load stage by a shift. The loop adds ``Pen x (|cx - px| + |cy - py|)`` to every
+SAD of the bank at once and reduces the 81 costs in a tree of seven compare
+levels. A node keeps its earlier candidate unless the later one has a lower
+cost, or the same cost and a shorter vector, which gives the raster-order
+tie rule. Candidates outside plus or minus C are marked invalid at the
+leaves. The table below lists the stages from the start of a block to its
+winner.
+
+===== ===============================================================
+Stage Work
+===== ===============================================================
+1     Prediction (median of three), and Pen x k for k = 0 to 8
+2     One-hot distance selects per candidate column and row
+3     Penalty terms per column and per row
+4     Cost of each candidate, its SAD plus its column and row terms
+5-11  Seven levels of the compare tree, one compare of 30 bits each
+===== ===============================================================
+
+The loop Pc is therefore 12 cycles from the start to the winner register,
+and with the move into the result stage the select stage takes 14 cycles a
+block. It runs beside the
+SAD pipe of the next block, so the SAD pipe sets the rate.
+
+11.6 Sub-sample offset
+----------------------
+
+When a block moves into the result stage, the offset unit
+(``vtnr_coarse_surface``) reads the winner's SAD and those of its four
+neighbours from the block's bank in one cycle and forms the offset of each
+axis in the stages listed below, with no divide. The result stage then adds the offset to
 four times the coarse vector, clamps the sum to plus or minus R, writes it to
 ``centre`` and, a cycle later, forms the window origin from it. The window
 keeps its size of B + 6 pixels a side. The block waits in the result stage
@@ -619,13 +717,13 @@ for these eight cycles while the next block is already searched, so the rate
 does not change.
 
 The table below lists the offset stages. No stage has more than one add or
-compare of up to 23 bits in its path, to meet the 320 MHz clock.
+compare of up to 25 bits in its path, to meet the 320 MHz clock.
 
 ===== ===============================================================
 Stage Work
 ===== ===============================================================
-1     Winner, span C and the bank of the finished search registered,
-      and the rows and columns to read decoded into one-hot selects
+1     Winner, span C and the block's bank registered, and the rows and
+      columns to read decoded into one-hot selects
 2     Five SADs read through the one-hot selects, and whether both
       neighbours of each axis lie in plus or minus C
 3     S- - S0 and S+ - S0 per axis
@@ -637,22 +735,30 @@ Stage Work
       signed toward the lower neighbour, or 0 where the rule fails
 ===== ===============================================================
 
-The SAD table asserts that every offset lies in -2 to 2 and equals the
-nearest integer to 2n / den (the smaller on a tie), worked out in integers
-from the five SADs it read, or zero where the rule fails, that no SAD is
-written into the bank being read, and that the read selects are one-hot and
+11.7 Assertions and rate
+------------------------
+
+The select stage keeps a simulation shadow of the row store and asserts that
+the prediction equals the median of the shadow's entries under the edge
+rules, that each entry read for a later row was written for the same column
+by the row above in the same context, and that the prediction and the
+winner lie in plus or minus C. The SAD pipe asserts that every candidate is
+evaluated and that the level offset is zero with one angle. The offset unit
+asserts that every offset lies in -2 to 2 and equals the nearest integer to
+2n / den (the smaller on a tie), worked out in integers from the five SADs it
+read, or zero where the rule fails, and that the read selects are one-hot and
 read the winner's own SAD. The result stage asserts that the centre lies
 within plus or minus R and within 2 of four times the coarse vector unless
 clamped, and that the posted window starts at the centre less three.
 
-The table below gives the steady rate at RANGE 16, measured by the
+The table below gives the steady rate at RANGE 16, printed by the
 ``coarse_rate_b8`` and ``coarse_rate_b16`` tests of ``make test``.
 
 ======== ============== =================
 Block    Cycles a block Limit (0.9 x B^2)
 ======== ============== =================
-8 x 8    49.0           57.6
-16 x 16  49.0           230.4
+8 x 8    50.0           57.6
+16 x 16  50.0           230.4
 ======== ============== =================
 
 12 Fine Estimator

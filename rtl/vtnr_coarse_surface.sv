@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_coarse_surface.sv : coarse SAD table and sub-sample offset
+// vtnr_coarse_surface.sv : sub-sample offset from the coarse SADs
 // =============================================================================
 
 module vtnr_coarse_surface
