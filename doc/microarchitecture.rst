@@ -623,9 +623,10 @@ window of 12 lines by 16 columns and the support of 4 x 8 samples, of which
 
 The SAD pipe evaluates two candidates a cycle in raster order on 64
 absolute-difference units, of which 16x16 uses 32. Its window rows shift up
-as the walk moves down, so a pair reads only rows 0 to 4. It takes a new
-block 9 cycles after its last pair, so a block occupies it for
-``ceil((2C + 1)^2 / 2) + 9`` cycles, 50 at C = 4. The table below lists its stages.
+as the walk moves down, so a pair reads only rows 0 to 4. Its first pair
+issues two cycles after it takes a block, and it takes the next block 9
+cycles after the last pair, so a block occupies it for
+``ceil((2C + 1)^2 / 2) + 10`` cycles, 51 at C = 4. The table below lists its stages.
 
 ===== ===============================================================
 Stage Work
@@ -641,8 +642,9 @@ Stage Work
 8     SAD of the candidate, written to its bank in the next cycle
 ===== ===============================================================
 
-The current sum Sc is formed from the support in the two cycles after the
-block is taken, which is in time for the first pair at stage 3. With one
+The current sum Sc is formed from the support in three stages after the
+block is taken (sums of four samples, pairs of those, the total), which is
+in time for the first pair at stage 3. With one
 angle the offset is zero and every SAD is the plain SAD of release 1.1's
 support. SADs are 22 bits wide, enough for 32 deviations of 17 bits.
 
@@ -757,8 +759,8 @@ The table below gives the steady rate at RANGE 16, printed by the
 ======== ============== =================
 Block    Cycles a block Limit (0.9 x B^2)
 ======== ============== =================
-8 x 8    50.0           57.6
-16 x 16  50.0           230.4
+8 x 8    51.0           57.6
+16 x 16  51.0           230.4
 ======== ============== =================
 
 12 Fine Estimator

@@ -65,6 +65,7 @@ module vtnr_coarse_search
   logic  [SAMPLES-1:0]                           used;
 
   logic                                          take;
+  logic                                          prime_r;
   logic                                          issue_r;
   step_t                                         cand_x_r;
   step_t                                         cand_y_r;
@@ -107,22 +108,28 @@ module vtnr_coarse_search
   // Current support sum
   // ===========================================================================
 
-  // Sc is ready two cycles after the block is taken, as the first pair
-  // reaches stage 3. The offset adds N / 2 - Sc to each candidate's Sr.
-  logic [3:0][QUAD_W-1:0] cur_line_r;
+  // The first pair issues two cycles after the block is taken, so Sc is
+  // summed over three stages and reaches stage 3 with it. The offset adds
+  // N / 2 - Sc to each candidate's Sr.
+  logic [7:0][QUAD_W-1:0] cur_quad_r;
+  sum_t [3:0]             cur_half_r;
   sum_t                   bias_r;
 
   always_ff @(posedge i_clk) begin
-    logic [QUAD_W-1:0] line;
-    for (int j = 0; j < 4; j++) begin
-      line = '0;
-      for (int i = 0; i < 8; i++) begin
-        if (used[8*j+i]) line += QUAD_W'(cur_r[j][i]);
+    logic [QUAD_W-1:0] quad;
+    for (int q = 0; q < 8; q++) begin
+      quad = '0;
+      for (int k = 4 * q; k < 4 * q + 4; k++) begin
+        if (used[k]) quad += QUAD_W'(cur_r[k/8][k%8]);
       end
-      cur_line_r[j] <= line;
+      cur_quad_r[q] <= quad;
     end
-    bias_r <= (wide_r ? sum_t'(16) : sum_t'(8)) - sum_t'(cur_line_r[0]) - sum_t'(cur_line_r[1]) -
-              sum_t'(cur_line_r[2]) - sum_t'(cur_line_r[3]);
+    cur_half_r[0] <= sum_t'(cur_quad_r[0]) + sum_t'(cur_quad_r[1]) -
+                     (wide_r ? sum_t'(16) : sum_t'(8));
+    for (int h = 1; h < 4; h++) begin
+      cur_half_r[h] <= sum_t'(cur_quad_r[2*h]) + sum_t'(cur_quad_r[2*h+1]);
+    end
+    bias_r <= -(cur_half_r[0] + cur_half_r[1] + cur_half_r[2] + cur_half_r[3]);
   end
 
   // ===========================================================================
@@ -151,11 +158,15 @@ module vtnr_coarse_search
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      prime_r <= 1'b0;
       issue_r <= 1'b0;
-    end else if (take) begin
-      issue_r <= 1'b1;
-    end else if (walk_last) begin
-      issue_r <= 1'b0;
+    end else begin
+      prime_r <= take;
+      if (prime_r) begin
+        issue_r <= 1'b1;
+      end else if (walk_last) begin
+        issue_r <= 1'b0;
+      end
     end
   end
 
@@ -356,7 +367,7 @@ module vtnr_coarse_search
   // Completion
   // ===========================================================================
 
-  assign o_busy = issue_r || (|drain_r);
+  assign o_busy = prime_r || issue_r || (|drain_r);
   assign o_done = drain_r[DEPTH-1];
 
   always_comb begin
