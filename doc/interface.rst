@@ -731,6 +731,88 @@ no cycle at either port. A frame whose ENABLE or WIDTH differs from that of
 the frame before it enters the filter only once the earlier frame's last
 pixel has been sent.
 
+8.9 Level compensation
+----------------------
+
+With K >= 2, K being the frame's ANGLES, the searches of section 8.2 compare
+level-compensated samples. Each sample difference is reduced by an offset,
+the rounded difference between the mean of the reference samples and the mean
+of the current samples compared with them, so a shadow or an echo that shifts
+the level of a block does not draw the search. The warp, the median and the
+mean use raw samples. With K = 1 every offset is zero and every SAD is the SAD
+of section 8.2.
+
+Below, ``>>>`` is an arithmetic shift of a signed value, so
+``(a + n/2) >>> log2(n)`` is ``floor((a + n/2) / n)``, rounded half up.
+
+Coarse search. Each candidate (cx, cy) has its own offset. With Sc the sum of
+the N current support samples and Sr the sum of the N reference samples that
+the candidate pairs with them, clamped as in section 8.2 and N the support's
+sample count, the offset and the decimated SAD are
+
+``off_d = (Sr - Sc + N/2) >>> log2(N)``
+
+``SAD_d = sum of |r_d - p_d - off_d|`` over the support,
+
+with p_d a current support sample and r_d its paired reference sample. This
+SAD_d is the SAD_d of the penalised cost and also the plain SAD S(cx, cy) of
+the sub-sample offset.
+
+Fine search and composition. Each block has one offset per searched
+reference, fixed before its search:
+
+``off = (Sw - Sb + B^2/2) >>> log2(B^2)``
+
+Sb is the sum S of section 8.3, over the block's B x B edge-replicated pixels.
+Sw is the sum of the whole-pixel reference samples
+``r(clamp(bx x B + hx + i, 0, W-1), clamp(by x B + hy + j, 0, H-1))`` for i
+and j from 0 to B-1, taken from the frame being searched without
+interpolation. (hx, hy) is the whole-pixel position of the search, given per
+search in the table below, which also places the B x B samples inside the
+search window of section 9.2. c is the fine-search centre in full pixels and
+p the clamped composer predictor in quarter pixels, both of section 8.2, and
+each rule applies per component.
+
+================= ========= ======================== ===========================
+Search            Frame     Position (hx, hy)        First window line and
+                                                     column of the samples
+================= ========= ======================== ===========================
+Fine              t-1       ``c``                    3 (window from ``c - 3``)
+Composer, k       t-k       ``floor((p + 1) / 4)``   ``hx - floor((p - 1) / 4)``,
+                                                     1 when ``p mod 4`` is 0 or
+                                                     3, and 0 otherwise
+================= ========= ======================== ===========================
+
+The composer's position is p / 4 rounded to the nearest whole pixel with ties
+downward. The SAD of a candidate vector v of these searches is
+
+``SAD = min(2^24 - 1, sum of |r(x + vx/4, y + vy/4) - p(x, y) - off|)``
+
+over the B x B block pixels, with r the clamped, interpolated reference sample
+and p the edge-replicated current pixel of section 8.2. Candidates are
+compared by this saturated SAD with the order of section 8.2. It is SAD_0 of
+the fine search and SAD_(k-1) of the refinement for reference k, and so the
+SAD of the confidence test (section 8.4) and of the histogram (section 8.7).
+
+The table below gives the width and range of each quantity at depth D, with
+``M = 2^D - 1``.
+
+============================ ====================== ===========================
+Quantity                     Width                  Range
+============================ ====================== ===========================
+Sc, Sr                       21 bits, unsigned      0 to N x M
+Sb, Sw                       24 bits, unsigned      0 to B^2 x M
+off_d, off                   17 bits, signed        -M to M
+``r - p - off``              18 bits, signed        -2M to 2M
+``|r - p - off|``            17 bits, unsigned      0 to 2M
+SAD_d                        22 bits, unsigned      0 to 2N x M
+SAD of fine and composer     24 bits, unsigned      0 to 2^24 - 1, saturated
+============================ ====================== ===========================
+
+The saturation can act only for 16x16 blocks at 16-bit depth, where the sum
+can reach ``512 x M``. Every other case stays under 2^24 - 1, and so does
+every SAD with K = 1.
+
 9 Errors and Special Cases
 ==========================
 
