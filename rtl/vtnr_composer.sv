@@ -105,6 +105,7 @@ module vtnr_composer
   vec_comp_t   [             REFINED-1:0]                              slot_low_y;
   logic                                                                slot_block16;
   logic        [             RANGE_W-1:0]                              slot_range;
+  logic        [             REFINED-1:0][   LEVEL_W-1:0]              slot_offset;
 
   logic                                                                cur_wr;
   logic                                                                cur_slot;
@@ -223,6 +224,7 @@ module vtnr_composer
       .o_slot_low_y     (slot_low_y),
       .o_slot_block16   (slot_block16),
       .o_slot_range     (slot_range),
+      .o_slot_offset    (slot_offset),
       .i_slot_sel       (slot_sel),
       .o_cur_wr         (cur_wr),
       .o_cur_slot       (cur_slot),
@@ -260,6 +262,7 @@ module vtnr_composer
       .i_slot_low_y  (slot_low_y),
       .i_slot_block16(slot_block16),
       .i_slot_range  (slot_range),
+      .i_slot_offset (slot_offset),
       .i_cur_wr      (cur_wr),
       .i_cur_slot    (cur_slot),
       .i_cur_line    (cur_line),
@@ -323,6 +326,10 @@ module vtnr_composer
     o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
       o_desc
   ));
+  a_offset_k1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_ready[slot_sel] && (i_ctx_table[slot_desc.ctx].cfg.angles < ANGLES_W'(2)) |->
+      slot_offset == '0);
   a_lb_rsp_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lb_req_valid && i_lb_req_ready |-> ##LB_RD_LATENCY i_lb_rsp_valid);

@@ -17,18 +17,19 @@ module vtnr_composer_load
     input  vec_t  [NUM_REFS-2:0] i_item_pred,
 
     // slots handed to the engine, in order
-    output logic      [         1:0] o_slot_ready,
-    input  logic                     i_slot_free,
-    output desc_t                    o_slot_desc,
-    output logic                     o_slot_bypass,
-    output logic      [         2:0] o_slot_refs,     // references refined, 0 to 3
-    output vec_t      [NUM_REFS-2:0] o_slot_pred,
-    output logic      [NUM_REFS-2:0] o_slot_poison,
-    output vec_comp_t [NUM_REFS-2:0] o_slot_low_x,    // window origin, block relative
-    output vec_comp_t [NUM_REFS-2:0] o_slot_low_y,
-    output logic                     o_slot_block16,
-    output logic      [ RANGE_W-1:0] o_slot_range,
-    input  logic                     i_slot_sel,      // slot whose fields are shown
+    output logic      [         1:0]              o_slot_ready,
+    input  logic                                  i_slot_free,
+    output desc_t                                 o_slot_desc,
+    output logic                                  o_slot_bypass,
+    output logic      [         2:0]              o_slot_refs,     // references refined, 0 to 3
+    output vec_t      [NUM_REFS-2:0]              o_slot_pred,
+    output logic      [NUM_REFS-2:0]              o_slot_poison,
+    output vec_comp_t [NUM_REFS-2:0]              o_slot_low_x,    // window origin, block relative
+    output vec_comp_t [NUM_REFS-2:0]              o_slot_low_y,
+    output logic                                  o_slot_block16,
+    output logic      [ RANGE_W-1:0]              o_slot_range,
+    output logic      [NUM_REFS-2:0][LEVEL_W-1:0] o_slot_offset,   // signed, zero with K = 1
+    input  logic                                  i_slot_sel,      // slot whose fields are shown
 
     // buffer writes
     output logic o_cur_wr,
@@ -63,6 +64,8 @@ module vtnr_composer_load
   localparam int unsigned REFINED = NUM_REFS - 1;
   localparam int unsigned WIDE_W = VEC_W + 3;
   localparam int unsigned LINE_W = 5;  // window lines, up to 18
+  localparam int unsigned SUM_LANE_W = PIXEL_W + $clog2(MAX_BLOCK);
+  localparam int unsigned LEVEL_SUM_W = SUM_W + 2;  // Sw - Sb + B^2 / 2, signed
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
@@ -73,15 +76,16 @@ module vtnr_composer_load
   } state_e;
 
   typedef struct packed {
-    desc_t                   desc;
-    logic                    bypass;
-    logic [2:0]              refs;
-    vec_t [REFINED-1:0]      pred;
-    logic [REFINED-1:0]      poison;
-    vec_comp_t [REFINED-1:0] low_x;
-    vec_comp_t [REFINED-1:0] low_y;
-    logic                    block16;
-    logic [RANGE_W-1:0]      range;
+    desc_t                           desc;
+    logic                            bypass;
+    logic [2:0]                      refs;
+    vec_t [REFINED-1:0]              pred;
+    logic [REFINED-1:0]              poison;
+    vec_comp_t [REFINED-1:0]         low_x;
+    vec_comp_t [REFINED-1:0]         low_y;
+    logic                            block16;
+    logic [RANGE_W-1:0]              range;
+    logic [REFINED-1:0][LEVEL_W-1:0] offset;
   } slot_info_t;
 
   // ===========================================================================
@@ -104,6 +108,7 @@ module vtnr_composer_load
   logic                                       bypass_r;
   logic       [          2:0]                 refs_r;
   logic                                       block16_r;
+  logic                                       compensate_r;
   vec_t       [  REFINED-1:0]                 pred_r;
   pos_t                                       origin_x_r;
   pos_t                                       origin_y_r;
@@ -112,6 +117,8 @@ module vtnr_composer_load
   logic       [  REFINED-1:0][    LINE_W-1:0] window_lines;
   logic       [  REFINED-1:0]                 window_wide;
   logic       [  REFINED-1:0][SEG_PIXELS-1:0] first_mask;  // window columns of the first read
+  logic       [  REFINED-1:0]                 central_x;  // first column of the central block
+  logic       [  REFINED-1:0]                 central_y;  // first line of the central block
 
   // line-buffer reads
   logic       [          4:0]                 lb_req_line_r;
@@ -130,6 +137,10 @@ module vtnr_composer_load
   logic       [  REFINED-1:0]                 ref_done;
   logic       [  REFINED-1:0]                 req_take;
 
+  // level offsets
+  logic       [  REFINED-1:0]                 level_busy;
+  logic       [  REFINED-1:0][   LEVEL_W-1:0] offset;  // signed
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -137,7 +148,7 @@ module vtnr_composer_load
   assign ctx = i_ctx_table[i_item_desc.ctx];
   assign start = (state_r == ST_IDLE) && i_item_valid && !full_r[load_slot_r];
   assign o_item_ready = start;
-  assign done = (state_r == ST_LOAD) && lb_done && (ref_done == '1);
+  assign done = (state_r == ST_LOAD) && lb_done && (ref_done == '1) && (level_busy == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,6 +183,7 @@ module vtnr_composer_load
       bypass_r <= ctx.num_refs < 3'd2;
       refs_r <= (ctx.num_refs < 3'd2) ? 3'd0 : ctx.num_refs - 3'd1;
       block16_r <= ctx.cfg.block16;
+      compensate_r <= ctx.cfg.angles >= ANGLES_W'(2);
       origin_x_r <= ctx.cfg.block16 ? pos_t'({i_item_desc.bx, 4'b0000})
                                     : pos_t'({i_item_desc.bx, 3'b000});
       origin_y_r <= ctx.cfg.block16 ? pos_t'({i_item_desc.by, 4'b0000})
@@ -194,6 +206,8 @@ module vtnr_composer_load
       high_y = VEC_W'((wide_t'(pred_r[index].y) + wide_t'(1)) >>> 2);
       window_lines[index] = LINE_W'(high_y - low_y[index]) + (block16_r ? LINE_W'(17) : LINE_W'(9));
       window_wide[index] = block16_r && (high_x != low_x[index]);
+      central_x[index] = high_x != low_x[index];
+      central_y[index] = high_y != low_y[index];
       if (block16_r) begin
         first_mask[index] = '1;
       end else if (high_x != low_x[index]) begin
@@ -318,6 +332,72 @@ module vtnr_composer_load
       end
     end
 
+    // Level offset. The central B x B samples start at window line and
+    // column floor((p + 1) / 4) - floor((p - 1) / 4), and come with the
+    // first read of a line. The sum starts from B^2 / 2 - Sb at setup.
+    logic                                       central_line;
+    logic                                       lane_valid_r;
+    logic        [  MAX_BLOCK-1:0][PIXEL_W-1:0] lane_r;
+    logic                                       lane_sum_valid_r;
+    logic        [ SUM_LANE_W-1:0]              lane_sum_r;
+    logic signed [LEVEL_SUM_W-1:0]              level_sum_r;
+
+    assign central_line = !rsp_part_r[index] && (rsp_line_r[index] >= LINE_W'(central_y[index])) &&
+                          (rsp_line_r[index] < LINE_W'(central_y[index]) +
+                                               (block16_r ? LINE_W'(16) : LINE_W'(8)));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_valid_r     <= 1'b0;
+        lane_sum_valid_r <= 1'b0;
+      end else begin
+        lane_valid_r     <= i_cache_rsp_valid[index] && central_line;
+        lane_sum_valid_r <= lane_valid_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_cache_rsp_valid[index]) begin
+        for (int lane = 0; lane < MAX_BLOCK; lane++) begin
+          if (block16_r || (lane < MAX_BLOCK / 2)) begin
+            lane_r[lane] <= central_x[index] ? i_cache_rsp[index].pixels[lane+1]
+                                             : i_cache_rsp[index].pixels[lane];
+          end else begin
+            lane_r[lane] <= '0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      logic [SUM_LANE_W-1:0] sum;
+      if (lane_valid_r) begin
+        sum = '0;
+        for (int lane = 0; lane < MAX_BLOCK; lane++) begin
+          sum = sum + SUM_LANE_W'(lane_r[lane]);
+        end
+        lane_sum_r <= sum;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (state_r == ST_SETUP) begin
+        level_sum_r <= (block16_r ? LEVEL_SUM_W'(128) : LEVEL_SUM_W'(32)) -
+                       LEVEL_SUM_W'(desc_r.block_sum);
+      end else if (lane_sum_valid_r) begin
+        level_sum_r <= level_sum_r + LEVEL_SUM_W'(lane_sum_r);
+      end
+    end
+
+    assign level_busy[index] = lane_valid_r || lane_sum_valid_r;
+
+    always_comb begin
+      offset[index] = '0;
+      if (compensate_r && (3'(index) < refs_r)) begin
+        offset[index] = block16_r ? LEVEL_W'(level_sum_r >>> 8) : LEVEL_W'(level_sum_r >>> 6);
+      end
+    end
+
     assign o_window_wr[index]   = i_cache_rsp_valid[index];
     assign o_window_line[index] = rsp_line_r[index];
     assign o_window_part[index] = rsp_part_r[index];
@@ -341,6 +421,7 @@ module vtnr_composer_load
       info_r[load_slot_r].low_y   <= low_y;
       info_r[load_slot_r].block16 <= block16_r;
       info_r[load_slot_r].range   <= i_ctx_table[desc_r.ctx].cfg.search_range;
+      info_r[load_slot_r].offset  <= offset;
     end
   end
 
@@ -354,6 +435,7 @@ module vtnr_composer_load
   assign o_slot_low_y   = info_r[i_slot_sel].low_y;
   assign o_slot_block16 = info_r[i_slot_sel].block16;
   assign o_slot_range   = info_r[i_slot_sel].range;
+  assign o_slot_offset  = info_r[i_slot_sel].offset;
 
   // ===========================================================================
   // Assertions
@@ -399,6 +481,28 @@ module vtnr_composer_load
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start && (ctx.num_refs >= 3'd2) |->
       (i_item_desc.posted[NUM_REFS-1:1] == ctx.ref_avail[NUM_REFS-1:1]));
+
+  // offsets are zero with K = 1 and lie within the sample range
+  localparam logic signed [LEVEL_W-1:0] LEVEL_MAX = LEVEL_W'((1 << PIXEL_W) - 1);
+
+  for (genvar index = 0; index < REFINED; index++) begin : g_offset_check
+    a_offset_k1 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done && !compensate_r |-> offset[index] == '0);
+    a_offset_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) done |-> ($signed(
+        offset[index]
+    ) >= -LEVEL_MAX) && ($signed(
+        offset[index]
+    ) <= LEVEL_MAX));
+  end
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot_check
+    a_offset_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      full_r[slot] && !(i_slot_free && (i_slot_sel == 1'(slot))) |=> $stable(
+        info_r[slot].offset
+    ));
+  end
 `endif
 
 endmodule

@@ -9,18 +9,19 @@ module vtnr_composer_refine
     input logic i_rst_n,
 
     // slots from the loader
-    input  logic      [         1:0] i_slot_ready,
-    output logic                     o_slot_free,
-    output logic                     o_slot_sel,
-    input  desc_t                    i_slot_desc,
-    input  logic                     i_slot_bypass,
-    input  logic      [         2:0] i_slot_refs,
-    input  vec_t      [NUM_REFS-2:0] i_slot_pred,
-    input  logic      [NUM_REFS-2:0] i_slot_poison,
-    input  vec_comp_t [NUM_REFS-2:0] i_slot_low_x,
-    input  vec_comp_t [NUM_REFS-2:0] i_slot_low_y,
-    input  logic                     i_slot_block16,
-    input  logic      [ RANGE_W-1:0] i_slot_range,
+    input  logic      [         1:0]              i_slot_ready,
+    output logic                                  o_slot_free,
+    output logic                                  o_slot_sel,
+    input  desc_t                                 i_slot_desc,
+    input  logic                                  i_slot_bypass,
+    input  logic      [         2:0]              i_slot_refs,
+    input  vec_t      [NUM_REFS-2:0]              i_slot_pred,
+    input  logic      [NUM_REFS-2:0]              i_slot_poison,
+    input  vec_comp_t [NUM_REFS-2:0]              i_slot_low_x,
+    input  vec_comp_t [NUM_REFS-2:0]              i_slot_low_y,
+    input  logic                                  i_slot_block16,
+    input  logic      [ RANGE_W-1:0]              i_slot_range,
+    input  logic      [NUM_REFS-2:0][LEVEL_W-1:0] i_slot_offset,   // signed
 
     // buffer writes
     input logic                                                 i_cur_wr,
@@ -104,6 +105,7 @@ module vtnr_composer_refine
   vec_comp_t    [  REFINED-1:0]                                 low_y_r;
   logic                                                         block16_r;
   logic         [  RANGE_W-1:0]                                 range_r;
+  logic         [  REFINED-1:0][  LEVEL_W-1:0]                  offset_r;
 
   // operand stage 1
   logic                                                         p1_valid_r;
@@ -116,6 +118,7 @@ module vtnr_composer_refine
   logic                                                         p1_block16_r;
   window_line_t [     ROWS-1:0]                                 p1_rows_r;
   logic         [SAD_UNITS-1:0][  PIXEL_W-1:0]                  p1_cur_r;
+  logic         [  LEVEL_W-1:0]                                 p1_offset_r;
 
   // operand stage 2, the array inputs
   logic                                                         p2_valid_r;
@@ -126,6 +129,7 @@ module vtnr_composer_refine
   logic         [          1:0]                                 p2_fy_r;
   logic         [SAD_UNITS-1:0][  PIXEL_W-1:0]                  p2_cur_r;
   logic         [SAD_UNITS-1:0][          3:0][    PIXEL_W-1:0] p2_ref_r;
+  logic         [  LEVEL_W-1:0]                                 p2_offset_r;
 
   // costs
   logic                                                         sad_valid;
@@ -183,6 +187,7 @@ module vtnr_composer_refine
       low_y_r   <= i_slot_low_y;
       block16_r <= i_slot_block16;
       range_r   <= i_slot_range;
+      offset_r  <= i_slot_offset;
     end
   end
 
@@ -328,6 +333,12 @@ module vtnr_composer_refine
           end
         end
       end
+      p1_offset_r <= offset_r[0];
+      for (int index = 1; index < REFINED; index++) begin
+        if (ref_r == 2'(index)) begin
+          p1_offset_r <= offset_r[index];
+        end
+      end
       for (int unit = 0; unit < SAD_UNITS; unit++) begin
         if (block16_r) begin
           p1_cur_r[unit] <= cur_r[slot_r][{slice_r, 2'(unit/16)}][unit%16];
@@ -360,6 +371,7 @@ module vtnr_composer_refine
       p2_fx_r    <= p1_fx_r;
       p2_fy_r    <= p1_fy_r;
       p2_cur_r   <= p1_cur_r;
+      p2_offset_r <= p1_offset_r;
       for (int unit = 0; unit < SAD_UNITS; unit++) begin
         line   = p1_block16_r ? unit / 16 : unit / 8;
         column = (p1_block16_r ? unit % 16 : unit % 8) + 32'(p1_ox_r);
@@ -384,6 +396,7 @@ module vtnr_composer_refine
       .i_fy   (p2_fy_r),
       .i_cur  (p2_cur_r),
       .i_ref  (p2_ref_r),
+      .i_offset(p2_offset_r),
       .o_valid(sad_valid),
       .o_tag  (sad_tag),
       .o_sad  (sad)
@@ -530,6 +543,9 @@ module vtnr_composer_refine
     o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
       o_desc
   ));
+  a_offset_copied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_ISSUE) || (state_r == ST_DRAIN) |-> offset_r == i_slot_offset);
   a_cost_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sad_valid |-> (state_r == ST_ISSUE) || (state_r == ST_DRAIN));

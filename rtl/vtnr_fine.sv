@@ -43,15 +43,16 @@ module vtnr_fine
   // Loader
   // ===========================================================================
 
-  logic                     load_done;
-  logic                     take;
-  desc_t                    load_desc;
-  logic                     load_has_ref;
-  logic                     load_poison;
-  search_cfg_t              load_search;
-  logic        [GRID_N-1:0] load_first_mask;
-  window_t                  load_window;
-  cur_block_t               load_current;
+  logic                      load_done;
+  logic                      take;
+  desc_t                     load_desc;
+  logic                      load_has_ref;
+  logic                      load_poison;
+  search_cfg_t               load_search;
+  logic        [ GRID_N-1:0] load_first_mask;
+  window_t                   load_window;
+  cur_block_t                load_current;
+  logic signed [LEVEL_W-1:0] load_offset;
 
   vtnr_fine_load u_load (
       .i_clk            (i_clk),
@@ -69,6 +70,7 @@ module vtnr_fine
       .o_first_mask     (load_first_mask),
       .o_window         (load_window),
       .o_current        (load_current),
+      .o_offset         (load_offset),
       .o_lb_req_valid   (o_lb_req_valid),
       .i_lb_req_ready   (i_lb_req_ready),
       .o_lb_req         (o_lb_req),
@@ -98,6 +100,7 @@ module vtnr_fine
       .i_first_mask  (load_first_mask),
       .i_window      (load_window),
       .i_current     (load_current),
+      .i_offset      (load_offset),
       .o_idle        (search_idle),
       .o_result_valid(result_valid),
       .o_result_vec  (result_vec),
@@ -253,6 +256,10 @@ module vtnr_fine
   a_winner_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     winner_valid_r |-> drain_valid_r && drain_ref_r);
+  a_offset_k1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && load_has_ref && (i_ctx_table[load_desc.ctx].cfg.angles < ANGLES_W'(2)) |->
+      load_offset == '0);
   a_search_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && load_has_ref |-> search_idle);
   a_out_stable :

@@ -17,15 +17,16 @@ module vtnr_fine_load
     input  desc_t i_desc,
 
     // loaded block, held until taken
-    output logic                     o_done,
-    input  logic                     i_take,
-    output desc_t                    o_desc,
-    output logic                     o_has_ref,
-    output logic                     o_poison,
-    output search_cfg_t              o_search,
-    output logic        [GRID_N-1:0] o_first_mask,
-    output window_t                  o_window,
-    output cur_block_t               o_current,
+    output logic                      o_done,
+    input  logic                      i_take,
+    output desc_t                     o_desc,
+    output logic                      o_has_ref,
+    output logic                      o_poison,
+    output search_cfg_t               o_search,
+    output logic        [ GRID_N-1:0] o_first_mask,
+    output window_t                   o_window,
+    output cur_block_t                o_current,
+    output logic signed [LEVEL_W-1:0] o_offset,      // zero with K = 1
 
     // current block from the line buffer
     output logic                 o_lb_req_valid,
@@ -49,6 +50,9 @@ module vtnr_fine_load
   localparam int unsigned COUNT_W = ROW_W + 1;
   localparam int unsigned READS_W = $clog2(2 * WIN_SIDE + 1);
   localparam int unsigned ABS_SUM_W = PIXEL_W + $clog2(MAX_BLOCK);
+  localparam int unsigned SUM_LANES = MAX_BLOCK;
+  localparam int unsigned SUM_LANE_W = PIXEL_W + $clog2(SUM_LANES);
+  localparam int unsigned LEVEL_SUM_W = SUM_W + 2;  // Sw - Sb + B^2 / 2, signed
 
   // ===========================================================================
   // Block setup
@@ -61,6 +65,7 @@ module vtnr_fine_load
   logic                        setup_r;
   desc_t                       desc_r;
   logic                        has_ref_r;
+  logic                        compensate_r;
   logic        [    DIM_W-1:0] height_r;
   search_cfg_t                 search_r;
 
@@ -100,6 +105,7 @@ module vtnr_fine_load
     if (accept) begin
       desc_r           <= i_desc;
       has_ref_r        <= i_ctx_table[i_desc.ctx].ref_avail[0];
+      compensate_r     <= i_ctx_table[i_desc.ctx].cfg.angles >= ANGLES_W'(2);
       height_r         <= i_ctx_table[i_desc.ctx].cfg.height;
       search_r.block16 <= i_ctx_table[i_desc.ctx].cfg.block16;
       search_r.range   <= i_ctx_table[i_desc.ctx].cfg.search_range;
@@ -421,6 +427,78 @@ module vtnr_fine_load
   end
 
   // ===========================================================================
+  // Level offset
+  // ===========================================================================
+
+  // The central B x B samples, at window lines and columns 3 to B + 2, are
+  // summed as they arrive. Columns 3 to 16 of a 16x16 line come with its
+  // first read, and columns 17 and 18 with its second. The sum starts from
+  // B^2 / 2 - Sb in the setup cycle, before any read is sent.
+  logic                                       central_line;
+  logic                                       lane_valid_r;
+  logic        [  SUM_LANES-1:0][PIXEL_W-1:0] lane_r;
+  logic                                       lane_sum_valid_r;
+  logic        [ SUM_LANE_W-1:0]              lane_sum_r;
+  logic signed [LEVEL_SUM_W-1:0]              level_sum_r;
+  logic                                       level_busy;
+
+  assign central_line = (rcv_line_r >= WIN_ROW_W'(FINE_MARGIN_LO)) &&
+                        (rcv_line_r < WIN_ROW_W'(FINE_MARGIN_LO) +
+                                      (search_r.block16 ? WIN_ROW_W'(16) : WIN_ROW_W'(8)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_valid_r     <= 1'b0;
+      lane_sum_valid_r <= 1'b0;
+    end else begin
+      lane_valid_r     <= i_cache_rsp_valid && central_line;
+      lane_sum_valid_r <= lane_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cache_rsp_valid) begin
+      for (int lane = 0; lane < SUM_LANES; lane++) begin
+        if (lane < SUM_LANES - 2) begin
+          lane_r[lane] <= (!rcv_half_r && (search_r.block16 || (lane < TILE))) ?
+              i_cache_rsp.pixels[lane+FINE_MARGIN_LO] : '0;
+        end else begin
+          lane_r[lane] <= rcv_half_r ? i_cache_rsp.pixels[lane+FINE_MARGIN_LO-SECOND_X] : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [SUM_LANE_W-1:0] sum;
+    if (lane_valid_r) begin
+      sum = '0;
+      for (int lane = 0; lane < SUM_LANES; lane++) begin
+        sum = sum + SUM_LANE_W'(lane_r[lane]);
+      end
+      lane_sum_r <= sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (busy_r && !setup_r) begin
+      level_sum_r <= (search_r.block16 ? LEVEL_SUM_W'(128) : LEVEL_SUM_W'(32)) -
+                     LEVEL_SUM_W'(desc_r.block_sum);
+    end else if (lane_sum_valid_r) begin
+      level_sum_r <= level_sum_r + LEVEL_SUM_W'(lane_sum_r);
+    end
+  end
+
+  assign level_busy = lane_valid_r || lane_sum_valid_r;
+
+  always_comb begin
+    o_offset = '0;
+    if (compensate_r) begin
+      o_offset = search_r.block16 ? LEVEL_W'(level_sum_r >>> 8) : LEVEL_W'(level_sum_r >>> 6);
+    end
+  end
+
+  // ===========================================================================
   // Hand-over
   // ===========================================================================
 
@@ -431,7 +509,7 @@ module vtnr_fine_load
   end
 
   assign o_done = busy_r && (dev_lines_r == block_lines) &&
-                  (!has_ref_r || (rcv_count_r == window_reads));
+                  (!has_ref_r || ((rcv_count_r == window_reads) && !level_busy));
 
   assign o_has_ref = has_ref_r;
   assign o_poison = poison_r;
@@ -529,6 +607,20 @@ module vtnr_fine_load
   a_current_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done |-> !i_lb_rsp_valid && !line_valid_r);
+
+  // the offset is zero with K = 1, lies within the sample range and is
+  // held with the block
+  localparam logic signed [LEVEL_W-1:0] LEVEL_MAX = LEVEL_W'((1 << PIXEL_W) - 1);
+
+  a_offset_k1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !compensate_r |-> o_offset == '0);
+  a_offset_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> (o_offset >= -LEVEL_MAX) && (o_offset <= LEVEL_MAX));
+  a_offset_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_take |=> $stable(o_offset));
+  a_level_sum_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !lane_valid_r && !lane_sum_valid_r);
 
   // the context of an accepted block has a legal range
   a_accept_range :

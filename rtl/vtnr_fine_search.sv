@@ -10,11 +10,12 @@ module vtnr_fine_search
     input logic i_rst_n,
 
     // next block, copied into the active buffers when started
-    input logic                     i_start,
-    input search_cfg_t              i_search,
-    input logic        [GRID_N-1:0] i_first_mask,
-    input window_t                  i_window,
-    input cur_block_t               i_current,
+    input logic                      i_start,
+    input search_cfg_t               i_search,
+    input logic        [ GRID_N-1:0] i_first_mask,
+    input window_t                   i_window,
+    input cur_block_t                i_current,
+    input logic signed [LEVEL_W-1:0] i_offset,
 
     // every candidate of the block in hand has been issued
     output logic o_idle,
@@ -32,15 +33,17 @@ module vtnr_fine_search
   // Active buffers
   // ===========================================================================
 
-  window_t     window_r;
-  cur_block_t  current_r;
-  search_cfg_t cfg_r;
+  window_t                   window_r;
+  cur_block_t                current_r;
+  search_cfg_t               cfg_r;
+  logic signed [LEVEL_W-1:0] offset_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       window_r  <= i_window;
       current_r <= i_current;
       cfg_r     <= i_search;
+      offset_r  <= i_offset;
     end
   end
 
@@ -289,16 +292,17 @@ module vtnr_fine_search
   // Absolute-difference array
   // ===========================================================================
 
-  logic                                                  arr_valid_r;
-  logic                                                  arr_first_r;
-  logic                                                  arr_last_r;
-  cand_tag_t                                             arr_tag_r;
-  logic      [          1:0]                             arr_fx_r;
-  logic      [          1:0]                             arr_fy_r;
-  pixel_t    [TILE_SPAN-1:0][TILE_SPAN-1:0]              ref_r;
-  pixel_t    [     TILE-1:0][     TILE-1:0]              cur_r;
-  logic      [SAD_UNITS-1:0][  PIXEL_W-1:0]              arr_cur;
-  logic      [SAD_UNITS-1:0][          3:0][PIXEL_W-1:0] arr_ref;
+  logic                                                    arr_valid_r;
+  logic                                                    arr_first_r;
+  logic                                                    arr_last_r;
+  cand_tag_t                                               arr_tag_r;
+  logic        [          1:0]                             arr_fx_r;
+  logic        [          1:0]                             arr_fy_r;
+  pixel_t      [TILE_SPAN-1:0][TILE_SPAN-1:0]              ref_r;
+  pixel_t      [     TILE-1:0][     TILE-1:0]              cur_r;
+  logic signed [  LEVEL_W-1:0]                             arr_offset_r;
+  logic        [SAD_UNITS-1:0][  PIXEL_W-1:0]              arr_cur;
+  logic        [SAD_UNITS-1:0][          3:0][PIXEL_W-1:0] arr_ref;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -331,6 +335,10 @@ module vtnr_fine_search
       arr_fy_r <= cand_fy_r;
       ref_r    <= slice_ref;
       cur_r    <= slice_cur;
+      // The next block's buffers are copied while this block's last
+      // candidate is still in the candidate register, so the offset is
+      // taken here with the slice.
+      arr_offset_r <= offset_r;
     end
   end
 
@@ -365,6 +373,7 @@ module vtnr_fine_search
       .i_fy   (arr_fy_r),
       .i_cur  (arr_cur),
       .i_ref  (arr_ref),
+      .i_offset(arr_offset_r),
       .o_valid(sad_valid),
       .o_tag  (sad_tag_bits),
       .o_sad  (sad)

@@ -11,14 +11,15 @@ module vtnr_sad_array
     input logic i_rst_n,
 
     // one slice of a candidate, driven straight from flops
-    input logic                                           i_valid,
-    input logic                                           i_first,
-    input logic                                           i_last,
-    input logic [    TAG_W-1:0]                           i_tag,
-    input logic [          1:0]                           i_fx,
-    input logic [          1:0]                           i_fy,
-    input logic [SAD_UNITS-1:0][PIXEL_W-1:0]              i_cur,
-    input logic [SAD_UNITS-1:0][        3:0][PIXEL_W-1:0] i_ref,    // A, B, C, D per unit
+    input logic i_valid,
+    input logic i_first,
+    input logic i_last,
+    input logic [TAG_W-1:0] i_tag,
+    input logic [1:0] i_fx,
+    input logic [1:0] i_fy,
+    input logic [SAD_UNITS-1:0][PIXEL_W-1:0] i_cur,
+    input logic [SAD_UNITS-1:0][3:0][PIXEL_W-1:0] i_ref,  // A, B, C, D per unit
+    input logic signed [LEVEL_W-1:0] i_offset,  // level offset, zero with K = 1
 
     // candidate cost, SAD_LATENCY cycles after its last slice
     output logic             o_valid,
@@ -30,8 +31,11 @@ module vtnr_sad_array
   localparam int unsigned PRODUCT_W = PIXEL_W + WEIGHT_W - 1;  // 16 x 65535 fits 20 bits
   localparam int unsigned GROUPS = 8;
   localparam int unsigned GROUP_SIZE = SAD_UNITS / GROUPS;
-  localparam int unsigned GROUP_SUM_W = PIXEL_W + $clog2(GROUP_SIZE);
+  localparam int unsigned DIFF_W = LEVEL_W;  // |ref - cur - offset|, up to 2 x 65535
+  localparam int unsigned SHIFTED_W = LEVEL_W + 1;  // cur + offset, signed
+  localparam int unsigned GROUP_SUM_W = DIFF_W + $clog2(GROUP_SIZE);
   localparam int unsigned TREE_SUM_W = GROUP_SUM_W + $clog2(GROUPS);
+  localparam logic [SAD_W-1:0] SAD_MAX = '1;
 
   typedef struct packed {
     logic             first;
@@ -43,9 +47,9 @@ module vtnr_sad_array
   ctl_t                                                   ctl_r      [SAD_LATENCY];
 
   logic [            3:0][   WEIGHT_W-1:0]                weight;
-  logic [  SAD_UNITS-1:0][    PIXEL_W-1:0]                cur_s1_r;
+  logic [  SAD_UNITS-1:0][  SHIFTED_W-1:0]                cur_s1_r;
   logic [  SAD_UNITS-1:0][            1:0][PRODUCT_W-1:0] pair_s1_r;
-  logic [  SAD_UNITS-1:0][    PIXEL_W-1:0]                diff_s2_r;
+  logic [  SAD_UNITS-1:0][     DIFF_W-1:0]                diff_s2_r;
   logic [     GROUPS-1:0][GROUP_SUM_W-1:0]                group_s3_r;
   logic [ TREE_SUM_W-1:0]                                 tree_s4_r;
   logic [      SAD_W-1:0]                                 acc_r;
@@ -79,7 +83,7 @@ module vtnr_sad_array
   end
 
   // ===========================================================================
-  // Stage 1: weighted samples, summed in pairs
+  // Stage 1: weighted samples, summed in pairs, and shifted current samples
   // ===========================================================================
 
   always_comb begin
@@ -91,8 +95,8 @@ module vtnr_sad_array
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      cur_s1_r <= i_cur;
       for (int unit = 0; unit < SAD_UNITS; unit++) begin
+        cur_s1_r[unit] <= $signed({2'b00, i_cur[unit]}) + SHIFTED_W'(i_offset);
         pair_s1_r[unit][0] <= PRODUCT_W'(i_ref[unit][0]) * PRODUCT_W'(weight[0]) +
                               PRODUCT_W'(i_ref[unit][1]) * PRODUCT_W'(weight[1]);
         pair_s1_r[unit][1] <= PRODUCT_W'(i_ref[unit][2]) * PRODUCT_W'(weight[2]) +
@@ -106,14 +110,15 @@ module vtnr_sad_array
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
-    logic [PRODUCT_W-1:0] total;
-    logic [  PIXEL_W-1:0] sample;
+    logic        [PRODUCT_W-1:0] total;
+    logic signed [SHIFTED_W-1:0] sample;
+    logic signed [SHIFTED_W-1:0] shifted;
     if (valid_r[0]) begin
       for (int unit = 0; unit < SAD_UNITS; unit++) begin
-        total  = pair_s1_r[unit][0] + pair_s1_r[unit][1] + PRODUCT_W'(8);
-        sample = PIXEL_W'(total >> 4);
-        diff_s2_r[unit] <= cur_s1_r[unit] > sample ? cur_s1_r[unit] - sample
-                                                   : sample - cur_s1_r[unit];
+        total   = pair_s1_r[unit][0] + pair_s1_r[unit][1] + PRODUCT_W'(8);
+        sample  = $signed({2'b00, PIXEL_W'(total >> 4)});
+        shifted = $signed(cur_s1_r[unit]);
+        diff_s2_r[unit] <= shifted > sample ? DIFF_W'(shifted - sample) : DIFF_W'(sample - shifted);
       end
     end
   end
@@ -150,9 +155,12 @@ module vtnr_sad_array
   // Stage 5: accumulation over the slices of a candidate
   // ===========================================================================
 
+  // Only a compensated 16x16 SAD at 16-bit depth can pass the limit.
   always_ff @(posedge i_clk) begin
+    logic [SAD_W:0] total;
     if (valid_r[3]) begin
-      acc_r <= (ctl_r[3].first ? '0 : acc_r) + SAD_W'(tree_s4_r);
+      total = (SAD_W + 1)'(ctl_r[3].first ? '0 : acc_r) + (SAD_W + 1)'(tree_s4_r);
+      acc_r <= total[SAD_W] ? SAD_MAX : total[SAD_W-1:0];
     end
   end
 
@@ -180,6 +188,12 @@ module vtnr_sad_array
 
   a_slice_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_first == !open_r));
+
+  localparam logic signed [LEVEL_W-1:0] LEVEL_MAX = LEVEL_W'((1 << PIXEL_W) - 1);
+
+  a_offset_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_offset >= -LEVEL_MAX) && (i_offset <= LEVEL_MAX));
 `endif
 
 endmodule
