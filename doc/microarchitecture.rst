@@ -671,6 +671,19 @@ pixels only into ``failed[0]`` and ``v1_lost``. A finished load is held until
 the search stage takes it, so the next block loads while the current one is
 searched.
 
+The loader also forms the block's level offset (specification section 8.9).
+The central B x B samples of the window, at window lines and columns 3 to
+B + 2, are summed as they arrive. One stage registers the central samples of
+a read (columns 3 to 16 from the first read of a 16x16 line and columns 17
+and 18 from the second), the next adds them, and an accumulator of 26 bits
+takes the line sums. The accumulator starts from ``B^2 / 2 - block_sum`` in
+the setup cycle, so at the end it holds ``Sw - Sb + B^2 / 2`` and the offset
+is its arithmetic shift by 6 or 8. The offset is forced to zero when the
+frame's ANGLES is 1. A load is done only after its last line sum has been
+added, two cycles after the last window read. These cycles are hidden behind
+the search of the block before it, and the cycles per block in the table
+below are those of release 1.1.
+
 The search stage (``vtnr_fine_search``) copies the window and the current
 block from the loader in one cycle. One 25-bit candidate mask drives the
 three rounds: round 1 is the in-range 5x5 full-pixel grid, and rounds 2 and 3
@@ -684,8 +697,22 @@ absolute-difference array (``vtnr_sad_array``), whose cost appears
 gap between rounds is seven cycles. A block enters the search only when the
 output FIFO has room, so a winner never waits.
 
+The search copies the offset with the window and hands it to the array with
+every slice, because the next block's buffers are copied while the last
+candidate of the block before it is still in the candidate register. The
+array adds the offset to each current sample in its first stage, beside the
+weighted reference samples, so its second stage takes the 17-bit magnitude of
+an 18-bit signed difference. The adder tree is one bit wider than in release
+1.1 (20-bit group sums and a 23-bit tree), and the accumulator over the
+slices saturates at ``2^24 - 1``. With a zero offset every SAD is that of
+release 1.1, and the limit is never reached.
+
 Every window read lies inside the posted window, which the loader asserts
-and its proof shows. The estimator also asserts that the warp's source of v1,
+and its proof shows. The loader asserts that its offset is zero when ANGLES
+is 1, lies within plus or minus 65,535, holds until the block is taken and is
+complete when the load is done. The estimator asserts the ANGLES rule again
+from the context table at the hand-over, and the array asserts the range of
+every offset it is given. The estimator also asserts that the warp's source of v1,
 from ``floor(v1 / 4)`` to ``ceil(v1 / 4) + B - 1`` pixels from the block,
 lies inside the same window, because the warp reads it through the same
 handle. With the centre c, v1 lies within 11 quarter pixels of 4c, so the
@@ -776,6 +803,20 @@ free, and reads the B current lines and the window of every refined
 reference, one request a cycle on each port, each with the reference's cache
 handle. A window is B + 1 or B + 2 lines of B + 1 or B + 2 pixels.
 
+The loader forms the level offset of every refined reference while its
+window arrives, as the fine loader does. The central B x B samples begin at
+window line and column ``floor((p + 1) / 4) - floor((p - 1) / 4)``, which is 1
+when the predictor's fraction is 0 or 3 and 0 otherwise, and they all come
+with the first read of a line. Each reference has its own register stage,
+adder and 26-bit accumulator, and a load is done two cycles after its last
+window read. The offsets travel with the slot to the engine, which copies
+them with the predictors and hands the offset of a candidate's reference to
+the array with each slice. The loader asserts that every offset is zero when
+ANGLES is 1 and lies within plus or minus 65,535, and that a full slot keeps
+its offsets. The engine asserts that its copy matches the slot while it
+evaluates, and the composer asserts the ANGLES rule again from the context
+table.
+
 The engine evaluates the nine candidates of each refined reference in raster
 order on its own ``vtnr_sad_array``, one slice a cycle. A candidate outside
 ``[-4R, 4R]^2`` takes a cycle and is not issued. Two operand stages select the
@@ -792,9 +833,9 @@ The last two have v1 lost in every block, so every block uses the substitute.
 Block    Predictors       Cycles per block Limit (0.9 x B^2)
 ======== ================ ================ =================
 8 x 8    Field            38.0             57.6
-16 x 16  Field            118.3            230.4
-8 x 8    Substitute v1    37.2             57.6
-16 x 16  Substitute v1    103.0            230.4
+16 x 16  Field            118.6            230.4
+8 x 8    Substitute v1    37.4             57.6
+16 x 16  Substitute v1    108.8            230.4
 ======== ================ ================ =================
 
 14 Spatial Filter
