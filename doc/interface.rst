@@ -809,9 +809,9 @@ SAD_d                        22 bits, unsigned      0 to 2N x M
 SAD of fine and composer     24 bits, unsigned      0 to 2^24 - 1, saturated
 ============================ ====================== ===========================
 
-The saturation can act only for 16x16 blocks at 16-bit depth, where the sum
-can reach ``512 x M``. Every other case stays under 2^24 - 1, and so does
-every SAD with K = 1.
+The ranges are bounds. The saturation can act only for 16x16 blocks at
+16-bit depth, where the bound of 2M a sample allows a sum above 2^24 - 1.
+Every other case stays under 2^24 - 1, and so does every SAD with K = 1.
 
 9 Errors and Special Cases
 ==========================
