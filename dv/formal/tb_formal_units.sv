@@ -59,6 +59,7 @@ module tb_formal_units;
   logic        [GRID_N-1:0] fine_first_mask;
   window_t                  fine_window;
   cur_block_t               fine_current;
+  logic signed [LEVEL_W-1:0] fine_offset;
 
   vtnr_fine_search_props u_fine (
       .i_clk       (clk),
@@ -67,7 +68,8 @@ module tb_formal_units;
       .i_search    (fine_search),
       .i_first_mask(fine_first_mask),
       .i_window    (fine_window),
-      .i_current   (fine_current)
+      .i_current   (fine_current),
+      .i_offset    (fine_offset)
   );
 
   // composer front
@@ -105,6 +107,7 @@ module tb_formal_units;
   vec_comp_t [   REFINED-1:0]                            refine_low_y;
   logic                                                  refine_block16;
   logic      [   RANGE_W-1:0]                            refine_range;
+  logic      [   REFINED-1:0][LEVEL_W-1:0]               refine_offset;
   logic                                                  refine_cur_wr;
   logic      [           3:0]                            refine_cur_line;
   logic      [STRIP_PIXELS-1:0][PIXEL_W-1:0]             refine_cur_data;
@@ -126,6 +129,7 @@ module tb_formal_units;
       .i_slot_low_y  (refine_low_y),
       .i_slot_block16(refine_block16),
       .i_slot_range  (refine_range),
+      .i_slot_offset (refine_offset),
       .i_cur_wr      (refine_cur_wr),
       .i_cur_slot    (1'b0),
       .i_cur_line    (refine_cur_line),
@@ -369,6 +373,16 @@ module tb_formal_units;
     ready_pct = $urandom_range(20, 100);
   endtask
 
+  // level offsets are zero, at the ends of their range, or anywhere in it
+  function automatic logic signed [LEVEL_W-1:0] level();
+    case ($urandom_range(0, 3))
+      0:       return '0;
+      1:       return LEVEL_W'(17'h0FFFF);
+      2:       return -LEVEL_W'(17'h0FFFF);
+      default: return LEVEL_W'($urandom_range(0, 2 * 65535) - 65535);
+    endcase
+  endfunction
+
   // pixels crowd together or sit at the ends, so ties and the top value occur
   function automatic logic [PIXEL_W-1:0] pixel();
     case ($urandom_range(0, 3))
@@ -399,6 +413,7 @@ module tb_formal_units;
     fine_start         = 1'b0;
     fine_search        = '0;
     fine_first_mask    = '0;
+    fine_offset        = '0;
     front_desc_valid   = 1'b0;
     front_desc         = '0;
     front_query_ready  = 1'b0;
@@ -408,6 +423,7 @@ module tb_formal_units;
     front_post_handle  = '0;
     front_item_ready   = 1'b0;
     refine_ready       = '0;
+    refine_offset      = '0;
     refine_cur_wr      = 1'b0;
     refine_window_wr   = '0;
     refine_desc_ready  = 1'b0;
@@ -477,6 +493,7 @@ module tb_formal_units;
         fine_current[j][i] = pixel();
       end
     end
+    fine_offset = level();
   endtask
 
   // the context table holds one legal range a context for the whole run
@@ -495,6 +512,9 @@ module tb_formal_units;
       end
     end
     load_ctx_table     = front_ctx_table;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      load_ctx_table[c].cfg.angles = ANGLES_W'($urandom_range(1, MAX_ANGLES));
+    end
     seq_cfg            = seq_cfg_pick();
     seq_commit_pending = 1'b1;
   endtask
@@ -722,6 +742,7 @@ module tb_formal_units;
         refine_pred[index].y = comp_within(range);
         refine_low_x[index]  = refine_pred[index].x >>> 2;
         refine_low_y[index]  = refine_pred[index].y >>> 2;
+        refine_offset[index] = level();
       end
       refine_ready[u_refine.o_slot_sel] = 1'b1;
     end

@@ -17,6 +17,7 @@ module vtnr_composer_refine_props
     input vec_comp_t [NUM_REFS-2:0]                             i_slot_low_y,
     input logic                                                 i_slot_block16,
     input logic      [ RANGE_W-1:0]                             i_slot_range,
+    input logic      [NUM_REFS-2:0][LEVEL_W-1:0]                i_slot_offset,
     input logic                                                 i_cur_wr,
     input logic                                                 i_cur_slot,
     input logic      [         3:0]                             i_cur_line,
@@ -54,6 +55,7 @@ module vtnr_composer_refine_props
       .i_slot_low_y  (i_slot_low_y),
       .i_slot_block16(i_slot_block16),
       .i_slot_range  (i_slot_range),
+      .i_slot_offset (i_slot_offset),
       .i_cur_wr      (i_cur_wr),
       .i_cur_slot    (i_cur_slot),
       .i_cur_line    (i_cur_line),
@@ -77,6 +79,7 @@ module vtnr_composer_refine_props
   logic                            sel_r;
   logic        [RANGE_W-1:0]       range_r;
   vec_t        [REFINED-1:0]       pred_r;
+  logic        [REFINED-1:0][LEVEL_W-1:0] offset_r;
   logic        [        2:0]       refs_r;
   logic                            bypass_r;
   logic                            block16_r;
@@ -102,6 +105,7 @@ module vtnr_composer_refine_props
     sel_r     <= o_slot_sel;
     range_r   <= i_slot_range;
     pred_r    <= i_slot_pred;
+    offset_r  <= i_slot_offset;
     refs_r    <= i_slot_refs;
     bypass_r  <= i_slot_bypass;
     block16_r <= i_slot_block16;
@@ -126,7 +130,7 @@ module vtnr_composer_refine_props
   always_comb begin
     slot_kept = !hold_r || (i_slot_ready[o_slot_sel] && o_slot_sel == sel_r &&
         i_slot_range == range_r && i_slot_refs == refs_r && i_slot_bypass == bypass_r &&
-        i_slot_block16 == block16_r);
+        i_slot_block16 == block16_r && i_slot_offset == offset_r);
     for (int index = 0; index < REFINED; index++) begin
       if (hold_r && 3'(index) < refs_r && i_slot_pred[index] != pred_r[index]) begin
         slot_kept = 1'b0;

@@ -29,6 +29,7 @@ module vtnr_fine_load_props
   logic        [GRID_N-1:0] o_first_mask;
   window_t                  o_window;
   cur_block_t               o_current;
+  logic signed [LEVEL_W-1:0] o_offset;
   logic                     o_lb_req_valid;
   lb_req_t                  o_lb_req;
   logic                     o_cache_req_valid;
@@ -50,6 +51,7 @@ module vtnr_fine_load_props
       .o_first_mask     (o_first_mask),
       .o_window         (o_window),
       .o_current        (o_current),
+      .o_offset         (o_offset),
       .o_lb_req_valid   (o_lb_req_valid),
       .i_lb_req_ready   (i_lb_req_ready),
       .o_lb_req         (o_lb_req),
@@ -75,6 +77,9 @@ module vtnr_fine_load_props
 
   logic               centre_legal;
   logic               read_in_window;
+  logic               block_single_r;
+  logic               offset_single;
+  logic               level_complete;
 
   function automatic logic in_range(input vec_comp_t value, input logic [RANGE_W-1:0] range);
     return (value <= $signed({3'b000, range})) && (value >= -$signed({3'b000, range}));
@@ -83,8 +88,14 @@ module vtnr_fine_load_props
   always_ff @(posedge i_clk) begin
     if (i_desc_valid && o_desc_ready) begin
       block_range_r <= i_ctx_table[i_desc.ctx].cfg.search_range;
+      block_single_r <= i_ctx_table[i_desc.ctx].cfg.angles < ANGLES_W'(2);
     end
   end
+
+  // with one angle the level offset of a loaded block is zero, and a block
+  // is handed over only once its window sum is complete
+  assign offset_single = !(o_done && block_single_r) || o_offset == '0;
+  assign level_complete = !o_done || (!u_load.lane_valid_r && !u_load.lane_sum_valid_r);
 
   // the centre of an accepted block lies within its range, as the coarse
   // estimator clamps it
@@ -207,6 +218,11 @@ module vtnr_fine_load_props
       f_read_in_window : assert (read_in_window);
       f_first_mask : assert (mask_match);
       f_done_settled : assert (done_settled);
+      f_offset_single : assert (offset_single);
+      f_level_complete : assert (level_complete);
+      if (u_load.busy_r) begin
+        h_single : assert (u_load.compensate_r == !block_single_r);
+      end
       if (u_load.busy_r) begin
         h_range : assert (u_load.search_r.range == block_range_r);
       end
@@ -263,6 +279,7 @@ module vtnr_fine_load_props
              o_search.range == RANGE_W'(MIN_RANGE));
       c_read_at_edge : cover (o_cache_req_valid && o_search.cy == -CENTRE_W'(o_search.range));
       c_handover : cover (o_done && i_take);
+      c_level_line : cover (u_load.compensate_r && u_load.lane_sum_valid_r && u_load.lane_sum_r != '0);
     end
   end
 `else
@@ -308,6 +325,14 @@ module vtnr_fine_load_props
   a_done_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_settled)
   else fail("block handed over before its setup settled");
+
+  a_offset_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offset_single)
+  else fail("level offset is not zero with one angle");
+
+  a_level_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_complete)
+  else fail("block handed over before its window sum was complete");
 
   function automatic void fail(string what);
     failures++;

@@ -12,7 +12,8 @@ module vtnr_fine_search_props
     input search_cfg_t              i_search,
     input logic        [GRID_N-1:0] i_first_mask,
     input window_t                  i_window,
-    input cur_block_t               i_current
+    input cur_block_t               i_current,
+    input logic signed [LEVEL_W-1:0] i_offset
 );
 
   localparam int unsigned LIMIT_W = VEC_W + 1;
@@ -32,6 +33,7 @@ module vtnr_fine_search_props
       .i_first_mask  (i_first_mask),
       .i_window      (i_window),
       .i_current     (i_current),
+      .i_offset      (i_offset),
       .o_idle        (o_idle),
       .o_result_valid(o_result_valid),
       .o_result_vec  (o_result_vec),
