@@ -9,7 +9,7 @@ module vtnr_filter
     input logic i_rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the height, block size, block rows and weight of a context are used.
+    // Only the height, block size, block rows, weight and K of a context are used.
     input  ctx_t      [NUM_CTX-1:0] i_ctx_table,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_beat_valid,
@@ -35,7 +35,7 @@ module vtnr_filter
   // Parameters and types
   // ===========================================================================
 
-  localparam int unsigned MEDIAN_LATENCY = 7;
+  localparam int unsigned MEDIAN_LATENCY = 8;
   localparam int unsigned BLEND_LATENCY = 3;
   localparam int unsigned SIDE_STAGES = MEDIAN_LATENCY + BLEND_LATENCY;
   localparam int unsigned WB_FIFO_DEPTH = 4;
@@ -90,6 +90,7 @@ module vtnr_filter
   logic         [          DIM_W-1:0] beat_height;
   logic         [           BY_W-1:0] beat_blocks_y;
   logic         [                8:0] beat_weight;
+  logic                               beat_mean;
   logic         [        LB_LINE_W:0] line_diff;
   logic         [      LB_LINE_W-1:0] block_line_full;
   logic         [               31:0] beat_y;
@@ -161,6 +162,7 @@ module vtnr_filter
   assign beat_height   = i_ctx_table[i_beat.ctx].cfg.height;
   assign beat_blocks_y = i_ctx_table[i_beat.ctx].geom.blocks_y;
   assign beat_weight   = i_ctx_table[i_beat.ctx].cfg.weight;
+  assign beat_mean     = i_ctx_table[i_beat.ctx].cfg.angles >= ANGLES_W'(2);
 
   // ring lines wrap at 48, so a block line can have a lower index than the
   // first line of its row
@@ -231,6 +233,7 @@ module vtnr_filter
         .i_rst_n     (i_rst_n),
         .i_advance   (advance),
         .i_valid     (i_beat_valid),
+        .i_mean      (beat_mean),
         .i_cur       (i_beat.cur[lane]),
         .i_cand      (i_beat.cand[lane]),
         .i_cand_valid(i_beat.cand_valid[lane]),

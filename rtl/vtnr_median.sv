@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_median.sv : insertion-sort median of up to five candidates
+// vtnr_median.sv : median or mean of up to five candidates
 // =============================================================================
 
 module vtnr_median
@@ -11,6 +11,7 @@ module vtnr_median
     // every stage moves when i_advance is high
     input  logic                             i_advance,
     input  logic                             i_valid,
+    input  logic                             i_mean,        // 1: mean, 0: median
     input  logic [ PIXEL_W-1:0]              i_cur,
     input  logic [NUM_REFS-1:0][PIXEL_W-1:0] i_cand,
     input  logic [NUM_REFS-1:0]              i_cand_valid,
@@ -26,7 +27,18 @@ module vtnr_median
   localparam int unsigned INSERT_STAGES = NUM_REFS + 1;
   localparam int unsigned COUNT_W = $clog2(SORT_LEN + 1);
 
+  // The mean floor((2S + n) / 2n) is (2S + n) x ceil(2^22 / 2n) >> 22, which
+  // is exact for every sum of up to five samples. The product is formed from
+  // the two halves of the reciprocal in one stage and added in the next.
+  localparam int unsigned NUMER_W = MEAN_SUM_W + 1;
+  localparam int unsigned RECIP_W = 22;
+  localparam int unsigned RECIP_SHIFT = 22;
+  localparam int unsigned HALF_RECIP_W = RECIP_W / 2;
+  localparam int unsigned PART_W = NUMER_W + HALF_RECIP_W;
+  localparam int unsigned PRODUCT_W = NUMER_W + RECIP_W;
+
   typedef logic [PIXEL_W-1:0] pixel_t;
+  typedef logic [MEAN_SUM_W-1:0] sum_t;
   typedef pixel_t [SORT_LEN-1:0] sort_row_t;
   typedef pixel_t [NUM_REFS-1:0] queue_t;
 
@@ -40,6 +52,9 @@ module vtnr_median
   sort_row_t                     sorted_nxt      [  INSERT_STAGES];
   logic      [      COUNT_W-1:0] count_r         [  INSERT_STAGES];
   logic      [      COUNT_W-1:0] count_nxt       [  INSERT_STAGES];
+  logic      [INSERT_STAGES-1:0] mean_r;
+  sum_t                          sum_r           [  INSERT_STAGES];
+  sum_t                          sum_nxt         [  INSERT_STAGES];
 
   // candidates still to insert, next one at index 0
   queue_t                        queue_r         [INSERT_STAGES-1];
@@ -47,14 +62,28 @@ module vtnr_median
   logic      [     NUM_REFS-1:0] queue_valid_r   [INSERT_STAGES-1];
   logic      [     NUM_REFS-1:0] queue_valid_nxt [INSERT_STAGES-1];
 
-  // selection and average
+  // selection, numerator and reciprocal
   logic                          select_valid_r;
+  logic                          select_mean_r;
   pixel_t                        select_low_r;
   pixel_t                        select_high_r;
   pixel_t                        select_low_nxt;
   pixel_t                        select_high_nxt;
-  logic                          median_valid_r;
+  logic      [      NUMER_W-1:0] numer_r;
+  logic      [      RECIP_W-1:0] recip_r;
+
+  // median average and partial products
+  logic                          product_valid_r;
+  logic                          product_mean_r;
   pixel_t                        median_r;
+  logic      [       PART_W-1:0] part_low_r;
+  logic      [       PART_W-1:0] part_high_r;
+
+  // output
+  logic      [    PRODUCT_W-1:0] product;
+  pixel_t                        mean;
+  logic                          out_valid_r;
+  pixel_t                        out_r;
 
   // ===========================================================================
   // Insert step
@@ -84,6 +113,17 @@ module vtnr_median
     return result;
   endfunction
 
+  // reciprocal of 2n, ceil(2^22 / 2n)
+  function automatic logic [RECIP_W-1:0] reciprocal(input logic [COUNT_W-1:0] count);
+    case (count)
+      COUNT_W'(2): return RECIP_W'(1048576);
+      COUNT_W'(3): return RECIP_W'(699051);
+      COUNT_W'(4): return RECIP_W'(524288);
+      COUNT_W'(5): return RECIP_W'(419431);
+      default:     return RECIP_W'(2097152);
+    endcase
+  endfunction
+
   // ===========================================================================
   // Insert stages
   // ===========================================================================
@@ -93,6 +133,7 @@ module vtnr_median
     sorted_nxt[0]      = '0;
     sorted_nxt[0][0]   = i_cur;
     count_nxt[0]       = COUNT_W'(1);
+    sum_nxt[0]         = MEAN_SUM_W'(i_cur);
     queue_nxt[0]       = i_cand;
     queue_valid_nxt[0] = i_cand_valid;
   end
@@ -102,9 +143,11 @@ module vtnr_median
       if (queue_valid_r[stage-1][0]) begin
         sorted_nxt[stage] = insert_value(sorted_r[stage-1], count_r[stage-1], queue_r[stage-1][0]);
         count_nxt[stage]  = count_r[stage-1] + 1'b1;
+        sum_nxt[stage]    = sum_r[stage-1] + MEAN_SUM_W'(queue_r[stage-1][0]);
       end else begin
         sorted_nxt[stage] = sorted_r[stage-1];
         count_nxt[stage]  = count_r[stage-1];
+        sum_nxt[stage]    = sum_r[stage-1];
       end
     end
 
@@ -126,9 +169,11 @@ module vtnr_median
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
+      mean_r <= {mean_r[INSERT_STAGES-2:0], i_mean};
       for (int stage = 0; stage < INSERT_STAGES; stage++) begin
         sorted_r[stage] <= sorted_nxt[stage];
         count_r[stage]  <= count_nxt[stage];
+        sum_r[stage]    <= sum_nxt[stage];
       end
       for (int stage = 0; stage < INSERT_STAGES - 1; stage++) begin
         queue_r[stage]       <= queue_nxt[stage];
@@ -170,11 +215,13 @@ module vtnr_median
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      select_valid_r <= 1'b0;
-      median_valid_r <= 1'b0;
+      select_valid_r  <= 1'b0;
+      product_valid_r <= 1'b0;
+      out_valid_r     <= 1'b0;
     end else if (i_advance) begin
-      select_valid_r <= valid_r[INSERT_STAGES-1];
-      median_valid_r <= select_valid_r;
+      select_valid_r  <= valid_r[INSERT_STAGES-1];
+      product_valid_r <= select_valid_r;
+      out_valid_r     <= product_valid_r;
     end
   end
 
@@ -182,12 +229,36 @@ module vtnr_median
     if (i_advance) begin
       select_low_r  <= select_low_nxt;
       select_high_r <= select_high_nxt;
-      median_r      <= PIXEL_W'(({1'b0, select_low_r} + {1'b0, select_high_r} + 1'b1) >> 1);
+      select_mean_r <= mean_r[INSERT_STAGES-1];
+      numer_r       <= {sum_r[INSERT_STAGES-1], 1'b0} + NUMER_W'(count_r[INSERT_STAGES-1]);
+      recip_r       <= reciprocal(count_r[INSERT_STAGES-1]);
     end
   end
 
-  assign o_valid  = median_valid_r;
-  assign o_median = median_r;
+  // ===========================================================================
+  // Median average and mean product
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      product_mean_r <= select_mean_r;
+      median_r       <= PIXEL_W'(({1'b0, select_low_r} + {1'b0, select_high_r} + 1'b1) >> 1);
+      part_low_r     <= PART_W'(numer_r) * PART_W'(recip_r[HALF_RECIP_W-1:0]);
+      part_high_r    <= PART_W'(numer_r) * PART_W'(recip_r[RECIP_W-1:HALF_RECIP_W]);
+    end
+  end
+
+  assign product = PRODUCT_W'(part_low_r) + (PRODUCT_W'(part_high_r) << HALF_RECIP_W);
+  assign mean    = PIXEL_W'(product >> RECIP_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      out_r <= product_mean_r ? mean : median_r;
+    end
+  end
+
+  assign o_valid  = out_valid_r;
+  assign o_median = out_r;
 
   // ===========================================================================
   // Assertions
@@ -219,6 +290,40 @@ module vtnr_median
   a_selection_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     select_valid_r |-> select_low_r <= select_high_r);
+
+  // smallest and largest counted value, carried to the output
+  sort_row_t               last_row;
+  logic      [COUNT_W-1:0] last_count;
+  pixel_t    [        2:0] low_bound_r;
+  pixel_t    [        2:0] high_bound_r;
+  logic      [        2:0] bound_mean_r;
+  logic      [  PIXEL_W:0] output_r;
+  logic                    held_r;
+
+  assign last_row   = sorted_r[INSERT_STAGES-1];
+  assign last_count = count_r[INSERT_STAGES-1];
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      low_bound_r  <= {low_bound_r[1:0], last_row[0]};
+      high_bound_r <= {high_bound_r[1:0], last_row[last_count-1'b1]};
+      bound_mean_r <= {bound_mean_r[1:0], mean_r[INSERT_STAGES-1]};
+    end
+    output_r <= {o_valid, o_median};
+    held_r   <= i_rst_n && !i_advance;
+  end
+
+  a_mean_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid_r && bound_mean_r[2] |-> out_r >= low_bound_r[2] && out_r <= high_bound_r[2]);
+
+  a_numer_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    select_valid_r |-> numer_r <= NUMER_W'(2 * SORT_LEN * ((1 << PIXEL_W) - 1) + SORT_LEN));
+
+  a_output_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_r |-> {o_valid, o_median} == output_r);
 `endif
 
 endmodule

@@ -148,6 +148,7 @@ module tb_median;
       .i_rst_n     (rst_n),
       .i_advance   (advance),
       .i_valid     (in_valid),
+      .i_mean      (1'b0),
       .i_cur       (cur),
       .i_cand      (cand),
       .i_cand_valid(cand_valid),
