@@ -110,6 +110,7 @@ test-four-state:
 
 test-model:
 	$(PYTHON) dv/scripts/check_model.py
+	$(PYTHON) dv/scripts/check_mean_table.py
 
 # The register header against the specified register map
 test-sw:

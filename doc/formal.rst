@@ -52,8 +52,8 @@ requester of the takes won by others while it keeps asking. The pool and the
 slot ring are checked against their own counts of issued and finished bursts
 and of acknowledged rows.
 
-The median unit is checked against a rank sort of the inputs carried beside
-its pipeline. The sequencer is checked against a record, taken at its ports,
+The median unit is checked against a rank sort, a sum and a count of the
+inputs carried beside its pipeline. The sequencer is checked against a record, taken at its ports,
 of the frame last allocated to each slot and of the contexts that hold
 references. The tile slots are checked against a record of the window table
 entries that name each slot, kept apart from the unit's own table.
@@ -108,8 +108,8 @@ dma_pool_prove_read     vtnr_dma_pool, read DMA pool     k-induction, k 4  PASS 
 dma_pool_cover_small    vtnr_dma_pool, small pool        cover, depth 12   PASS   3
 seq_slots_prove         vtnr_seq_slots, 6 slots          k-induction, k 3  PASS   6
 seq_slots_cover         vtnr_seq_slots, 6 slots          cover, depth 10   PASS   10
-median_prove            vtnr_median                      k-induction, k 2  PASS   27
-median_cover            vtnr_median                      cover, depth 10   PASS   7
+median_prove            vtnr_median                      k-induction, k 2  PASS   32
+median_cover            vtnr_median                      cover, depth 10   PASS   13
 fine_search_prove       vtnr_fine_search                 k-induction, k 4  PASS   19
 fine_search_cover       vtnr_fine_search                 cover, depth 16   PASS   10
 fine_load_prove         vtnr_fine_load                   k-induction, k 3  PASS   20
@@ -133,6 +133,8 @@ spatial_cover           vtnr_spatial_ctrl, MAX_W 8, 4    cover, depth 34   PASS 
 
 The two spatial filter rows were measured by ``make formal-spatial`` alone,
 which ran both tasks side by side while other builds used the machine.
+The two median rows were measured by ``make formal-median FORMAL_JOBS=1``
+alone, one task after the other, with a load average near 12.
 
 The splitter, the slot ring, the median unit, the fine search, the loader, the
 composer stages and the sequencer have no size parameters of their own and are
@@ -325,21 +327,49 @@ the frame numbers and the write error record are not checked.
 ---------------
 
 The median properties are listed below. The candidates of a pixel are the
-current pixel and the valid references.
+current pixel and the valid references, and each pixel carries its own mode
+(``i_mean``), so pixels of both modes can be in the stages at once.
 
-================ ==============================================================
-Property         Claim
-================ ==============================================================
-f_median_value   every ``o_median`` is the middle candidate of an odd count, or
-                 the mean of the two middle candidates rounded half up for an
-                 even count, with the current pixel always counted
-f_median_valid   ``o_valid`` follows ``i_valid`` through the advancing stages
-f_current_alone  with no valid reference the median is the current pixel
-================ ==============================================================
+================== ============================================================
+Property           Claim
+================== ============================================================
+f_median_value     in median mode every ``o_median`` is the middle candidate of
+                   an odd count, or the mean of the two middle candidates
+                   rounded half up for an even count, with the current pixel
+                   always counted
+f_median_valid     ``o_valid`` follows ``i_valid`` through the advancing stages
+f_current_alone    in median mode with no valid reference the output is the
+                   current pixel
+f_output_hold      ``o_valid`` and ``o_median`` hold while ``i_advance`` is low
+f_mean_numer       the numerator after the selection stage is 2S + n, the sum
+                   S and count n of the counted candidates
+f_mean_recip       the reciprocal after the selection stage is the entry of n
+                   in the wrapper's own table of ``ceil(2^22 / 2n)``
+f_product_mode     each pixel's mode reaches the product stage with it
+================== ============================================================
 
-The helpers tie each insert stage to the sorted prefix of its inputs and the
-selection stage to the two middle values. The proof holds for every pattern of
-``i_advance``.
+The helpers tie each insert stage to the sorted prefix, the running sum and
+the mode of its inputs, and the selection stage to the two middle values. The
+wrapper forms its median at the selection stage and carries it beside the
+last two stages, so the induction step compares like terms and sorts no
+second time. The proof holds for every pattern of
+``i_advance``. With ``i_mean`` low, which the filter gives for every frame
+with K = 1, the claims are those of release 1.1 with one more stage of
+latency.
+
+The product stage, the two partial products of the numerator with the halves
+of the reciprocal and their sum shifted by 22, is not proved. With helpers that tie the partial products to the numerator,
+the induction step took 315 s for all counts together, and had not finished
+after four minutes with the count fixed at 3, both on a loaded machine, so
+the task would not fit the limit. The
+stage is checked in two other ways. ``make test-model`` runs
+``dv/scripts/check_mean_table.py``, which reads the table from
+``vtnr_median.sv`` and forms the product in the same two halves for every S
+from 0 to 5 x 65,535 and every n from 1 to 5 (1,638,380 cases), and fails
+unless it equals ``floor((2S + n) / 2n)``. In simulation the wrapper's
+assertions compare every mean with the quotient by division and with the
+smallest and largest candidate (``a_mean_value``, ``a_mean_range``), and the
+unit's own assertion ``a_mean_range`` does the same in every top-level run.
 
 4.8 Fine search
 ---------------
@@ -703,7 +733,8 @@ and the tile slots at 8 slots and 4 handles. Around the sequencer it models an
 input stage, the pipeline's cut, filter and send events, in-order write
 acknowledgements and reads of held references. Around the tile slots it models
 a fill unit that answers in queue order. It fails when a wrapper never reaches
-its interesting states, for example fewer than 100 even-count medians, no
+its interesting states, for example fewer than 100 even-count medians or
+means, fewer than 6 changes between median and mean, no
 candidate or predictor at the range edge, fewer than 100 fine search results
 or refined blocks written, fewer than 10 slot reuses, no frame with four
 references, or fewer than 10 slots pinned by two handles. Its runs
@@ -723,6 +754,8 @@ formal_units_s1, _s2                ``dv/tests/formal.list``     +seed=1, 2
   arbiter, so no bound in cycles holds when the consumer stalls.
 * The concurrent assertions inside the RTL are not part of the proofs, as
   section 1 states.
+* The median unit's product stage is checked by the exhaustive table check
+  and in simulation, not proved, as section 4.7 states.
 * The RAM FIFO is proved at width 4 and depths 2, 3, 4 and 16 only, with the
   RAM wrapper in its flop form. The register-file tiling and the copy that
   holds its read data, which arrays above 4,096 bits use, are not proved.

@@ -116,11 +116,12 @@ module vtnr_median
   // reciprocal of 2n, ceil(2^22 / 2n)
   function automatic logic [RECIP_W-1:0] reciprocal(input logic [COUNT_W-1:0] count);
     case (count)
+      COUNT_W'(1): return RECIP_W'(2097152);
       COUNT_W'(2): return RECIP_W'(1048576);
       COUNT_W'(3): return RECIP_W'(699051);
       COUNT_W'(4): return RECIP_W'(524288);
       COUNT_W'(5): return RECIP_W'(419431);
-      default:     return RECIP_W'(2097152);
+      default:     return '0;
     endcase
   endfunction
 

@@ -39,6 +39,7 @@ module tb_formal_units;
   // median unit
   logic                             med_advance;
   logic                             med_valid;
+  logic                             med_mean = 1'b0;
   logic [ PIXEL_W-1:0]              med_cur;
   logic [NUM_REFS-1:0][PIXEL_W-1:0] med_cand;
   logic [NUM_REFS-1:0]              med_cand_valid;
@@ -48,6 +49,7 @@ module tb_formal_units;
       .i_rst_n     (rst_n),
       .i_advance   (med_advance),
       .i_valid     (med_valid),
+      .i_mean      (med_mean),
       .i_cur       (med_cur),
       .i_cand      (med_cand),
       .i_cand_valid(med_cand_valid)
@@ -450,6 +452,7 @@ module tb_formal_units;
     med_advance = chance(busy_pct);
     med_valid   = chance(80);
     med_cur     = pixel();
+    if (chance(2)) med_mean = !med_mean;
     for (int i = 0; i < NUM_REFS; i++) begin
       med_cand[i] = pixel();
     end
@@ -783,6 +786,8 @@ module tb_formal_units;
         u_load.failures + u_seq.failures + u_cache.failures;
     check_reached(u_median.even_medians > 100, "even-count medians");
     check_reached(u_median.odd_medians > 100, "odd-count medians");
+    check_reached(u_median.means > 100, "means");
+    check_reached(u_median.mode_changes > 5, "changes between median and mean");
     check_reached(u_fine.edge_candidates > 10, "fine candidates at the range edge");
     check_reached(u_front.edge_preds > 10, "predictors at the range edge");
     check_reached(u_refine.skipped > 10, "refinement candidates skipped by the mask");

@@ -1,5 +1,5 @@
 // =============================================================================
-// vtnr_median_props.sv : median value properties of the median unit
+// vtnr_median_props.sv : median and mean properties of the median unit
 // =============================================================================
 
 module vtnr_median_props
@@ -9,6 +9,7 @@ module vtnr_median_props
     input logic                             i_rst_n,
     input logic                             i_advance,
     input logic                             i_valid,
+    input logic                             i_mean,
     input logic [ PIXEL_W-1:0]              i_cur,
     input logic [NUM_REFS-1:0][PIXEL_W-1:0] i_cand,
     input logic [NUM_REFS-1:0]              i_cand_valid
@@ -16,8 +17,11 @@ module vtnr_median_props
 
   localparam int unsigned SORT_LEN = NUM_REFS + 1;
   localparam int unsigned COUNT_W = $clog2(SORT_LEN + 1);
-  localparam int unsigned STAGES = NUM_REFS + 3;  // insert stages, selection, average
+  localparam int unsigned STAGES = NUM_REFS + 4;  // insert stages, selection, product, output
   localparam int unsigned SELECT_STAGE = NUM_REFS + 1;
+  localparam int unsigned PRODUCT_STAGE = NUM_REFS + 2;
+  localparam int unsigned NUMER_W = MEAN_SUM_W + 1;
+  localparam int unsigned RECIP_W = 22;
 
   typedef logic [PIXEL_W-1:0] pixel_t;
   typedef pixel_t [SORT_LEN-1:0] row_t;
@@ -30,6 +34,7 @@ module vtnr_median_props
       .i_rst_n     (i_rst_n),
       .i_advance   (i_advance),
       .i_valid     (i_valid),
+      .i_mean      (i_mean),
       .i_cur       (i_cur),
       .i_cand      (i_cand),
       .i_cand_valid(i_cand_valid),
@@ -80,6 +85,30 @@ module vtnr_median_props
     return sorted[32'(count)/2];
   endfunction
 
+  function automatic logic [MEAN_SUM_W-1:0] sum_of(input row_t values,
+                                                     input logic [SORT_LEN-1:0] counted);
+    logic [MEAN_SUM_W-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < SORT_LEN; i++) begin
+      if (counted[i]) begin
+        sum = sum + MEAN_SUM_W'(values[i]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // ceil(2^22 / 2n), held here apart from the design's own table
+  function automatic logic [RECIP_W-1:0] reciprocal_of(input logic [COUNT_W-1:0] count);
+    case (count)
+      COUNT_W'(1): return RECIP_W'(2097152);
+      COUNT_W'(2): return RECIP_W'(1048576);
+      COUNT_W'(3): return RECIP_W'(699051);
+      COUNT_W'(4): return RECIP_W'(524288);
+      COUNT_W'(5): return RECIP_W'(419431);
+      default:     return '0;
+    endcase
+  endfunction
+
   function automatic pixel_t mean_up(input pixel_t low, input pixel_t high);
     logic [PIXEL_W:0] total;
     total = {1'b0, low} + {1'b0, high} + (PIXEL_W + 1)'(1);
@@ -94,6 +123,13 @@ module vtnr_median_props
   row_t                  track_values_r [STAGES];
   logic [SORT_LEN-1:0]   track_counted_r[STAGES];
   logic [  STAGES-1:0]   track_valid_r;
+  logic [  STAGES-1:0]   track_mean_r;
+  logic [MEAN_SUM_W-1:0] track_sum_r    [SELECT_STAGE+1];
+  row_t                  select_sorted;
+  logic [ COUNT_W-1:0]   select_count;
+  pixel_t                carried_median_r[PRODUCT_STAGE:STAGES-1];
+  logic                  final_mean;
+
   row_t                  final_sorted;
   logic [ COUNT_W-1:0]   final_count;
   pixel_t                expected_low;
@@ -120,12 +156,21 @@ module vtnr_median_props
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
+      track_mean_r       <= {track_mean_r[STAGES-2:0], i_mean};
       track_values_r[0]  <= values;
       track_counted_r[0] <= {i_cand_valid, 1'b1};
       for (int stage = 1; stage < STAGES; stage++) begin
         track_values_r[stage]  <= track_values_r[stage-1];
         track_counted_r[stage] <= track_counted_r[stage-1];
       end
+
+      // sum of the counted values, one entry a stage
+      track_sum_r[0] <= MEAN_SUM_W'(i_cur);
+      for (int stage = 1; stage < SELECT_STAGE; stage++) begin
+        track_sum_r[stage] <= track_sum_r[stage-1] + (track_counted_r[stage-1][stage] ?
+            MEAN_SUM_W'(track_values_r[stage-1][stage]) : '0);
+      end
+      track_sum_r[SELECT_STAGE] <= track_sum_r[SELECT_STAGE-1];
     end
   end
 
@@ -134,9 +179,24 @@ module vtnr_median_props
   assign expected_low    = middle_low(final_sorted, final_count);
   assign expected_high   = middle_high(final_sorted, final_count);
   assign expected_median = mean_up(expected_low, expected_high);
-  assign median_match    = !o_valid || (o_median == expected_median);
+  assign final_mean      = track_mean_r[STAGES-1];
+  // The median is also formed at the selection stage and carried beside the
+  // last two stages, which keeps the induction step off a second sort.
+  assign select_sorted   = rank_sort(track_values_r[SELECT_STAGE], track_counted_r[SELECT_STAGE]);
+  assign select_count    = count_of(track_counted_r[SELECT_STAGE]);
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      carried_median_r[PRODUCT_STAGE] <= mean_up(middle_low(select_sorted, select_count),
+                                                 middle_high(select_sorted, select_count));
+      carried_median_r[STAGES-1]      <= carried_median_r[PRODUCT_STAGE];
+    end
+  end
+
+  assign median_match    = !o_valid || final_mean || (o_median == carried_median_r[STAGES-1]);
   assign valid_match     = (o_valid == track_valid_r[STAGES-1]);
-  assign current_alone   = !o_valid || (track_counted_r[STAGES-1][SORT_LEN-1:1] != '0) ||
+  assign current_alone   = !o_valid || final_mean ||
+                           (track_counted_r[STAGES-1][SORT_LEN-1:1] != '0) ||
                            (o_median == track_values_r[STAGES-1][0]);
 
   // ===========================================================================
@@ -161,6 +221,21 @@ module vtnr_median_props
       f_median_value : assert (median_match);
       f_median_valid : assert (valid_match);
       f_current_alone : assert (current_alone);
+    end
+  end
+
+  // outputs hold while the stages are stalled
+  logic               held_r = 1'b0;
+  logic [PIXEL_W:0]   output_r;
+
+  always_ff @(posedge i_clk) begin
+    held_r   <= i_rst_n && !i_advance;
+    output_r <= {o_valid, o_median};
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      f_output_hold : assert (!held_r || {o_valid, o_median} == output_r);
     end
   end
 
@@ -190,6 +265,8 @@ module vtnr_median_props
         if (track_valid_r[stage]) begin
           h_count : assert (u_median.count_r[stage] == prefix_count);
           h_sorted : assert (sorted_match);
+          h_sum : assert (u_median.sum_r[stage] == track_sum_r[stage]);
+          h_mode : assert (u_median.mean_r[stage] == track_mean_r[stage]);
         end
       end
     end
@@ -213,28 +290,44 @@ module vtnr_median_props
     end
   end
 
+  // selection and product stages
   always_comb begin
     if (i_rst_n) begin
       h_select_valid : assert (u_median.select_valid_r == track_valid_r[SELECT_STAGE]);
+      h_product_valid : assert (u_median.product_valid_r == track_valid_r[PRODUCT_STAGE]);
       if (track_valid_r[SELECT_STAGE]) begin
-        h_select_low :
-        assert (u_median.select_low_r == middle_low(
-            rank_sort(track_values_r[SELECT_STAGE], track_counted_r[SELECT_STAGE]),
-            count_of(track_counted_r[SELECT_STAGE])
-        ));
-        h_select_high :
-        assert (u_median.select_high_r == middle_high(
-            rank_sort(track_values_r[SELECT_STAGE], track_counted_r[SELECT_STAGE]),
-            count_of(track_counted_r[SELECT_STAGE])
-        ));
+        h_select_low : assert (u_median.select_low_r == middle_low(select_sorted, select_count));
+        h_select_high : assert (u_median.select_high_r == middle_high(select_sorted, select_count));
+        h_select_mode : assert (u_median.select_mean_r == track_mean_r[SELECT_STAGE]);
+        f_mean_numer :
+        assert (u_median.numer_r ==
+                {track_sum_r[SELECT_STAGE], 1'b0} + NUMER_W'(select_count));
+        f_mean_recip : assert (u_median.recip_r == reciprocal_of(select_count));
+      end
+      if (track_valid_r[PRODUCT_STAGE]) begin
+        f_product_mode : assert (u_median.product_mean_r == track_mean_r[PRODUCT_STAGE]);
+        h_average : assert (u_median.median_r == carried_median_r[PRODUCT_STAGE]);
       end
     end
   end
+
+  for (genvar stage = PRODUCT_STAGE; stage < STAGES; stage++) begin : g_alone
+    always_comb begin
+      if (i_rst_n && track_valid_r[stage] && track_counted_r[stage][SORT_LEN-1:1] == '0) begin
+        h_carried_alone : assert (carried_median_r[stage] == track_values_r[stage][0]);
+      end
+    end
+  end
+
 
   always_comb begin
     if (i_rst_n) begin
       c_even_count : cover (o_valid && final_count == COUNT_W'(4) && expected_low != expected_high);
       c_single : cover (o_valid && final_count == COUNT_W'(1));
+      c_mean_all : cover (o_valid && final_mean && final_count == COUNT_W'(SORT_LEN) &&
+                          final_sorted[0] != final_sorted[SORT_LEN-1]);
+      c_mode_change : cover (o_valid && final_mean && u_median.product_valid_r &&
+                             !u_median.product_mean_r);
       c_all_counted : cover (o_valid && final_count == COUNT_W'(SORT_LEN) &&
                              final_sorted[0] != final_sorted[SORT_LEN-1]);
     end
@@ -248,20 +341,48 @@ module vtnr_median_props
   int unsigned failures = 0;
   int unsigned even_medians = 0;
   int unsigned odd_medians = 0;
+  int unsigned means = 0;
+  int unsigned mode_changes = 0;
+  pixel_t      divided_mean;
+  pixel_t      lowest;
+  pixel_t      highest;
+
+  // the rounded mean by division, and the range of the counted values
+  assign divided_mean = PIXEL_W'((2 * 32'(sum_of(track_values_r[STAGES-1],
+                                                  track_counted_r[STAGES-1])) + 32'(final_count))
+                                 / (2 * 32'(final_count)));
+  assign lowest       = final_sorted[0];
+  assign highest      = final_sorted[final_count-1'b1];
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && o_valid && i_advance) begin
-      if (final_count[0]) begin
+      if (final_mean) begin
+        means <= means + 1;
+      end else if (final_count[0]) begin
         odd_medians <= odd_medians + 1;
       end else begin
         even_medians <= even_medians + 1;
+      end
+      if (track_valid_r[STAGES-2] && track_mean_r[STAGES-2] != final_mean) begin
+        mode_changes <= mode_changes + 1;
       end
     end
   end
 
   a_median_value :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_median == expected_median)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !final_mean |-> o_median == expected_median)
   else fail($sformatf("median %0d, expected %0d", o_median, expected_median));
+
+  a_mean_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && final_mean |-> o_median == divided_mean)
+  else fail($sformatf("mean %0d, expected %0d", o_median, divided_mean));
+
+  a_mean_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && final_mean |-> o_median >= lowest && o_median <= highest)
+  else fail($sformatf("mean %0d outside %0d to %0d", o_median, lowest, highest));
 
   a_median_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == track_valid_r[STAGES-1])
@@ -269,7 +390,7 @@ module vtnr_median_props
 
   a_current_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) current_alone)
-  else fail("median without candidates differs from the current pixel");
+  else fail("output without candidates differs from the current pixel");
 
   function automatic void fail(string what);
     failures++;
