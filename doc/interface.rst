@@ -635,15 +635,26 @@ is
 The candidate is invalid for that pixel when any sample with a non-zero weight
 lies outside the frame.
 
-8.6 Median and blend
---------------------
+8.6 Median, mean and blend
+--------------------------
 
 The candidates of a pixel are the current pixel, which is always valid, and
 the valid candidates of its kept references, 1 to 5 values in all. With the n
 values sorted ascending as s[0] to s[n-1], the median is ``s[(n-1)/2]`` for
-odd n and ``(s[n/2-1] + s[n/2] + 1) >> 1`` for even n. The output pixel is
+odd n and ``(s[n/2-1] + s[n/2] + 1) >> 1`` for even n.
 
-``(WEIGHT x median + (256 - WEIGHT) x p + 128) >> 8``.
+When the K of the pixel's frame (FORMAT.ANGLES) is 2 or more, the candidates
+are combined by their mean instead, and the median is not used. With S the
+sum of the n candidates, the mean is ``floor((2S + n) / 2n)``, the quotient
+rounded half up. It is formed as ``(2S + n) x R >> 22`` with R the reciprocal
+``ceil(2^22 / 2n)`` (2,097,152, 1,048,576, 699,051, 524,288 and 419,431 for n
+from 1 to 5), which equals the quotient for every S from 0 to 5 x 65,535.
+Each pixel takes its mode from its own frame, so frames of both modes can be
+in the pipeline at once. The output pixel is
+
+``(WEIGHT x m + (256 - WEIGHT) x p + 128) >> 8``,
+
+with m the median or the mean.
 
 8.7 Statistics
 --------------

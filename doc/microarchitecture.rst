@@ -74,8 +74,8 @@ Warp               vtnr_warp,                Source windows, bilinear units,
                    vtnr_warp_load,           handle releases, beat pipeline
                    vtnr_warp_interp,
                    vtnr_warp_beat
-Filter             vtnr_filter, vtnr_median, Two median lanes, two blend lanes,
-                   vtnr_blend                write-back assembly
+Filter             vtnr_filter, vtnr_median, Two median or mean lanes, two
+                   vtnr_blend                blend lanes, write-back assembly
 Emitter            vtnr_emitter              Raster read-out behind the
                                              write-back, line release
 Statistics         vtnr_stats                Fill and read banks, mean divider
@@ -382,6 +382,31 @@ and two blend lanes and assembles words for the write-back. At B = 8 it pairs
 the two blocks of one word, and the last block of a row with an odd block
 count is written as a half word with the other half zero, because that half
 lies beyond the frame and the write-out has already read it.
+
+Each median lane takes one pixel a clock and gives its result 8 cycles later,
+in both modes. The filter reads each beat's mode from its frame context (mean
+when ``cfg.angles`` is 2 or more) and passes it through the lane with the
+pixel, so a change of K needs no drain. The stages are listed below. The
+median's stages are those of release 1.1 with the output register added,
+and the multiply is split over two stages, so no stage holds a whole 20 by
+22 bit product.
+
+========== ===================================== ==============================
+Stage      Median                                Mean
+========== ===================================== ==============================
+0 to 4     Insert the current pixel, then each   Add each counted candidate to
+           valid candidate, into the sorted row  the 19-bit sum S beside the
+                                                 count n
+5          Select the two middle values by n     Form 2S + n and take the
+                                                 reciprocal ``ceil(2^22 / 2n)``
+                                                 from the five-entry table
+6          Average the two values, rounded up    Multiply 2S + n by bits 10:0
+                                                 and by bits 21:11 of the
+                                                 reciprocal
+7          Register the median                   Add the two products (the
+                                                 second shifted by 11) and
+                                                 register bits 37:22
+========== ===================================== ==============================
 
 A word is counted as written back when the line-buffer write of its last
 block line is granted (line B-1 of the odd block at B = 8, or of the row's
