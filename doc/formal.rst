@@ -350,26 +350,26 @@ f_product_mode     each pixel's mode reaches the product stage with it
 
 The helpers tie each insert stage to the sorted prefix, the running sum and
 the mode of its inputs, and the selection stage to the two middle values. The
-wrapper forms its median at the selection stage and carries it beside the
-last two stages, so the induction step compares like terms and sorts no
-second time. The proof holds for every pattern of
-``i_advance``. With ``i_mean`` low, which the filter gives for every frame
-with K = 1, the claims are those of release 1.1 with one more stage of
-latency.
+wrapper forms its median at the selection stage and carries it beside the last
+two stages, so the induction step compares like terms and sorts no second
+time. The proof holds for every pattern of ``i_advance``. With ``i_mean`` low,
+which the filter gives for every frame with K = 1, the claims are those of
+release 1.1 with one more stage of latency.
 
 The product stage, the two partial products of the numerator with the halves
-of the reciprocal and their sum shifted by 22, is not proved. With helpers that tie the partial products to the numerator,
-the induction step took 315 s for all counts together, and had not finished
-after four minutes with the count fixed at 3, both on a loaded machine, so
-the task would not fit the limit. The
-stage is checked in two other ways. ``make test-model`` runs
+of the reciprocal and their sum shifted by 22, is not proved. With helpers
+that tie the partial products to the numerator, the induction step took 315 s
+for all counts together, and had not finished after four minutes with the
+count fixed at 3, both on a loaded machine, so the task would not fit the
+limit. The stage is checked in two other ways. ``make test-model`` runs
 ``dv/scripts/check_mean_table.py``, which reads the table from
 ``vtnr_median.sv`` and forms the product in the same two halves for every S
 from 0 to 5 x 65,535 and every n from 1 to 5 (1,638,380 cases), and fails
 unless it equals ``floor((2S + n) / 2n)``. In simulation the wrapper's
 assertions compare every mean with the quotient by division and with the
 smallest and largest candidate (``a_mean_value``, ``a_mean_range``), and the
-unit's own assertion ``a_mean_range`` does the same in every top-level run.
+unit's own assertion ``a_mean_range`` checks the range in every simulation of
+a frame with K of 2 or more.
 
 4.8 Fine search
 ---------------
