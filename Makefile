@@ -19,6 +19,7 @@ include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-sim test-four-state test-model test-sw clean \
+        penalty-sweep \
         synth synth-reduced pnr equiv gate
 
 all: lint elab test
@@ -110,6 +111,32 @@ test-four-state:
 
 test-model:
 	$(PYTHON) dv/scripts/check_model.py
+
+# Model accuracy over PENALTY at 8-bit depth, with 4 and 8 support columns at
+# 8x8, on the two accuracy phantoms and the texture of model_accuracy
+SWEEP_PENALTIES := 0 2 4 8 16 32 64
+SWEEP_COLUMNS   := 4 8
+SWEEP_DIR        = $(BUILD)/penalty_sweep
+SWEEP_VERILATOR  = verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2
+
+penalty-sweep:
+	@mkdir -p $(SWEEP_DIR)
+	$(SWEEP_VERILATOR) --top-module tb_model_phantoms -f dv/model/tb_model_phantoms.f \
+	  -Mdir $(SWEEP_DIR)/phantoms > $(SWEEP_DIR)/build.log 2>&1 || { tail -20 $(SWEEP_DIR)/build.log; exit 1; }
+	$(SWEEP_VERILATOR) --top-module tb_model_accuracy -f dv/model/tb_model_accuracy.f \
+	  -Mdir $(SWEEP_DIR)/accuracy >> $(SWEEP_DIR)/build.log 2>&1 || { tail -20 $(SWEEP_DIR)/build.log; exit 1; }
+	@rm -f $(SWEEP_DIR)/results.txt
+	@for columns in $(SWEEP_COLUMNS); do for penalty in $(SWEEP_PENALTIES); do \
+	  log=$(SWEEP_DIR)/c$${columns}_p$${penalty}; \
+	  $(SWEEP_DIR)/phantoms/Vtb_model_phantoms +penalty=$$penalty +columns=$$columns > $$log.phantoms.log 2>&1 && \
+	  $(SWEEP_DIR)/accuracy/Vtb_model_accuracy +seed=1 +penalty=$$penalty +columns=$$columns > $$log.texture.log 2>&1 && \
+	  grep -q "TEST PASSED" $$log.phantoms.log && grep -q "TEST PASSED" $$log.texture.log || \
+	  { echo "penalty-sweep: run failed, see $$log.*.log"; exit 1; }; \
+	  grep -h "^RESULT" $$log.phantoms.log | sed "s/^RESULT //" >> $(SWEEP_DIR)/results.txt; \
+	  grep -h "^RESULT" $$log.texture.log | sed "s/^RESULT motion_\(.*\) \([0-9.]*%\) \(.*\)/\1 penalty $$penalty columns $$columns: \2 \3/" \
+	    >> $(SWEEP_DIR)/results.txt; \
+	done; done
+	@cat $(SWEEP_DIR)/results.txt
 
 # The register header against the specified register map
 test-sw:

@@ -21,6 +21,8 @@ module tb_model_accuracy;
   int unsigned cycles = 0;
   int unsigned seed = 1;
   real         noise_sigma = 2.0;
+  int unsigned penalty = 0;
+  int unsigned columns = 8;
   int unsigned errors = 0;
 
   always #1 clk = ~clk;
@@ -153,8 +155,10 @@ module tb_model_accuracy;
     cfg.block16      = block16;
     cfg.search_range = range;
     cfg.hist_depth   = 2;
+    cfg.penalty      = penalty;
     foreach (cfg.slot_base[s]) cfg.slot_base[s] = 64'h1_0000_0000 + 64'h10_0000 * s;
     model.estimators_present = 1'b1;
+    model.coarse_columns     = columns;
     model.write_live(cfg);
     model.write_commit();
     model.write_enable(1'b1);
@@ -241,6 +245,8 @@ module tb_model_accuracy;
 
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("noise=%f", noise_sigma));
+    void'($value$plusargs("penalty=%d", penalty));
+    void'($value$plusargs("columns=%d", columns));
     process::self().srandom(seed);
 
     for (int natural = 0; natural < 2; natural++) begin

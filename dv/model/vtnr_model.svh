@@ -916,8 +916,6 @@ class vtnr_model;
     bit              [3:0] sad_ok;
     int                    coarse_x;
     int                    coarse_y;
-    int                    left_x;
-    int                    left_y;
     int unsigned           dev;
     int unsigned           mean;
     int                    row_at;
@@ -986,8 +984,6 @@ class vtnr_model;
     foreach (excl_count[k]) excl_count[k] = 0;
 
     for (int by = 0; by < int'(g.blocks_y); by++) begin
-      left_x = 0;
-      left_y = 0;
       row_v1_valid = 1'b0;
       row_v1_x     = 0;
       row_v1_y     = 0;
@@ -1021,16 +1017,13 @@ class vtnr_model;
         end
         sad_ok = '0;
         if (estimators_present && f.num_refs > 0) begin
-          estimate_block(f, g, bx, by, left_x, left_y, vec_x, vec_y, sad, coarse_x, coarse_y,
-                         band_lost, v1_lost);
+          estimate_block(f, g, bx, by, vec_x, vec_y, sad, coarse_x, coarse_y, band_lost, v1_lost);
           f.v1_x[b]        = vec_x[0];
           f.v1_y[b]        = vec_y[0];
           f.coarse_x[b]    = coarse_x;
           f.coarse_y[b]    = coarse_y;
           f.coarse_lost[b] = band_lost;
           f.v1_lost[b]     = v1_lost;
-          left_x = coarse_x;
-          left_y = coarse_y;
           for (int k = 0; k < NUM_REFS; k++) sad_ok[k] = k < int'(f.num_refs);
         end
 

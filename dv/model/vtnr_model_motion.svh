@@ -182,6 +182,61 @@
   endfunction
 
   // ===========================================================================
+  // Coarse prediction
+  // ===========================================================================
+
+  // Columns of the decimated support at 8x8, 4 as in release 1.1 or 8
+  int unsigned coarse_columns = 8;
+
+  // coarse vectors of the block row above, then of the current row up to the
+  // left neighbour, each (0, 0) where the coarse result was lost
+  protected int coarse_row_x[];
+  protected int coarse_row_y[];
+  protected int coarse_left_x;
+  protected int coarse_left_y;
+
+  static function int median3(int a, int b, int c);
+    int low = a < b ? a : b;
+    int high = a < b ? b : a;
+    return c < low ? low : (c > high ? high : c);
+  endfunction
+
+  // Left neighbour in the first row, else the median of left, above and
+  // above-right, with the block above standing in beyond either edge.
+  protected function void predict_coarse(int bx, int by, int blocks_x, output int pred_x,
+                                         output int pred_y);
+    int left_x;
+    int left_y;
+    int right_x;
+    int right_y;
+
+    if (by == 0) begin
+      pred_x = bx == 0 ? 0 : coarse_left_x;
+      pred_y = bx == 0 ? 0 : coarse_left_y;
+      return;
+    end
+    left_x  = bx == 0 ? coarse_row_x[bx] : coarse_left_x;
+    left_y  = bx == 0 ? coarse_row_y[bx] : coarse_left_y;
+    right_x = bx == blocks_x - 1 ? coarse_row_x[bx] : coarse_row_x[bx+1];
+    right_y = bx == blocks_x - 1 ? coarse_row_y[bx] : coarse_row_y[bx+1];
+    pred_x  = median3(left_x, coarse_row_x[bx], right_x);
+    pred_y  = median3(left_y, coarse_row_y[bx], right_y);
+  endfunction
+
+  // The entry of the block above is read before the winner replaces it.
+  protected function void keep_coarse(int bx, int vx, int vy, bit lost);
+    coarse_left_x    = lost ? 0 : vx;
+    coarse_left_y    = lost ? 0 : vy;
+    coarse_row_x[bx] = coarse_left_x;
+    coarse_row_y[bx] = coarse_left_y;
+  endfunction
+
+  // Pen = PENALTY x 2^(D - 8) x N / 16
+  static function longint unsigned coarse_penalty(vtnr_model_cfg cfg, int samples);
+    return (longint'(cfg.penalty) << (depth_bits(cfg.depth_code) - 8)) * samples / 16;
+  endfunction
+
+  // ===========================================================================
   // Block estimate
   // ===========================================================================
 
@@ -189,8 +244,8 @@
   int unsigned coarse_at_edge = 0;
   int unsigned centre_clamped = 0;
 
-  protected function void estimate_block(vtnr_model_frame f, geom_t g, int bx, int by, int left_x,
-                                         int left_y, ref int vec_x[NUM_REFS],
+  protected function void estimate_block(vtnr_model_frame f, geom_t g, int bx, int by,
+                                         ref int vec_x[NUM_REFS],
                                          ref int vec_y[NUM_REFS], ref int unsigned sad[NUM_REFS],
                                          output int coarse_x, output int coarse_y,
                                          output bit coarse_lost, output bit v1_lost);
@@ -203,8 +258,12 @@
     int              span = (range + 3) / 4;
     int              dec_w = int'(g.dec_width);
     int              dec_h = int'(g.dec_height);
-    int              sx                               [4];
+    int              columns = f.cfg.block16 ? 4 : int'(coarse_columns);
+    int              sx                               [8];
     int              sy                               [4];
+    int              pred_x;
+    int              pred_y;
+    longint unsigned pen;
     int unsigned     dc;
     int unsigned     dr;
     longint unsigned cost;
@@ -237,10 +296,16 @@
     load_windows(f, g, bx, by);
 
     // coarse search on the decimated copies
-    for (int i = 0; i < 4; i++) begin
-      sx[i] = clamp(f.cfg.block16 ? 4 * bx + i : 2 * bx - 1 + i, 0, dec_w - 1);
-      sy[i] = clamp(f.cfg.block16 ? 4 * by + i : 2 * by - 2 + i, 0, dec_h - 1);
+    for (int i = 0; i < columns; i++)
+    sx[i] = clamp(f.cfg.block16 ? 4 * bx + i : 2 * bx - (columns - 2) / 2 + i, 0, dec_w - 1);
+    for (int j = 0; j < 4; j++)
+    sy[j] = clamp(f.cfg.block16 ? 4 * by + j : 2 * by - 2 + j, 0, dec_h - 1);
+    if (bx == 0 && by == 0) begin
+      coarse_row_x = new[blocks_x];
+      coarse_row_y = new[blocks_x];
     end
+    predict_coarse(bx, by, blocks_x, pred_x, pred_y);
+    pen = coarse_penalty(f.cfg, 4 * columns);
 
     best_cost = '1;
     best_x    = 0;
@@ -249,14 +314,14 @@
       for (int cx = -span; cx <= span; cx++) begin
         cost = 0;
         for (int j = 0; j < 4; j++) begin
-          for (int i = 0; i < 4; i++) begin
+          for (int i = 0; i < columns; i++) begin
             dc = f.dec[sy[j]*dec_w+sx[i]];
             dr = ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)];
             cost += dc > dr ? dc - dr : dr - dc;
           end
         end
         plain[cy+span][cx+span] = cost;
-        cost += longint'(f.cfg.penalty) * (abs_of(cx - left_x) + abs_of(cy - left_y));
+        cost += pen * (abs_of(cx - pred_x) + abs_of(cy - pred_y));
         if (better(cost, cx, cy, best_cost, best_x, best_y)) begin
           best_cost = cost;
           best_x    = cx;
@@ -286,6 +351,7 @@
       if (cause != FAIL_NONE) coarse_lost = 1'b1;
       charge(f, 0, cause, b);
     end
+    keep_coarse(bx, coarse_x, coarse_y, coarse_lost);
 
     // fine round 1, full pixels around the clamped centre
     centre_x = clamp(4 * coarse_x + offset_x, -range, range);

@@ -25,6 +25,7 @@ SPECKLE_CASES = {"speckle_static": (lambda n: (0, 0), "clean16"),      # region 
                  "speckle_motion": (lambda n: (n, n // 2), "motion")}
 SPECKLE_TARGET = 1.6
 COUNT = {"passed": 0, "failed": 0}
+COARSE_COLUMNS_B8 = 8  # decimated support columns at 8x8, as the model's default
 
 def check(ok, what):
     COUNT["passed" if ok else "failed"] += 1
@@ -197,6 +198,14 @@ def parabola(minus, winner, plus):
         return 0
     return int(np.sign(minus - plus)) * (int(4 * n > den) + int(4 * n > 3 * den))
 
+def predict_coarse(left, above, bx, by):
+    """Left neighbour in the first row, else the median of left, above and above-right."""
+    if by == 0:
+        return left
+    last = len(above) - 1
+    trio = [above[bx] if bx == 0 else left, above[bx], above[min(bx + 1, last)]]
+    return tuple(int(np.median([vector[i] for vector in trio])) for i in (0, 1))
+
 def expected_motion_run(header, phantom):
     """Every frame of a sequence with the estimators present, read errors included."""
     count, height, width = phantom.shape
@@ -210,6 +219,8 @@ def expected_motion_run(header, phantom):
     yy, xx = np.mgrid[0:height, 0:width]
     block_of = yy // block * blocks_x + xx // block
     offset_y, offset_x = np.mgrid[-span:span + 1, -span:span + 1].reshape(2, -1)
+    columns = 4 if block == 16 else COARSE_COLUMNS_B8
+    pen = (header["penalty"] << (header["depth"] - 8)) * 4 * columns // 16
 
     # A tile burst covers 8 strip lines. A decimated line or a field row is read
     # as bursts that cover exactly its own bytes.
@@ -260,6 +271,7 @@ def expected_motion_run(header, phantom):
             if k < num_refs and fails and failed[k] < 0:
                 failed[k] = b
 
+        above = [(0, 0)] * blocks_x
         for by in range(blocks_y):
             left, good_v1 = (0, 0), None
             for bx in range(blocks_x):
@@ -271,20 +283,22 @@ def expected_motion_run(header, phantom):
                 vec, sad = [(0, 0)] * 4, [0] * 4
                 if refs:
                     # coarse search and its decimated band, lines s_0 - C to s_3 + C
-                    origin, first = (4 * bx, 4 * by) if block == 16 else (2 * bx - 1, 2 * by - 2)
+                    origin, first = ((4 * bx, 4 * by) if block == 16 else
+                                     (2 * bx - (columns - 2) // 2, 2 * by - 2))
                     low = max(min(max(first, 0), dec_h - 1) - span, 0)
                     high = min(min(max(first + 3, 0), dec_h - 1) + span, dec_h - 1)
                     band_lost = any(lost(ref_ids[0], dec_at + line * dec_bytes, dec_bytes)
                                     for line in range(low, high + 1))
                     charge(0, band_lost)
-                    xd = np.clip(origin + np.arange(4), 0, dec_w - 1)
+                    xd = np.clip(origin + np.arange(columns), 0, dec_w - 1)
                     yd = np.clip(first + np.arange(4), 0, dec_h - 1)
                     moved = dec_ref[np.clip(yd[:, None] + offset_y[:, None, None], 0, dec_h - 1),
                                     np.clip(xd + offset_x[:, None, None], 0, dec_w - 1)]
-                    distance = np.abs(offset_x - left[0]) + np.abs(offset_y - left[1])
+                    px, py = predict_coarse(left, above, bx, by)
+                    distance = np.abs(offset_x - px) + np.abs(offset_y - py)
                     plain = np.abs(dec_cur[np.ix_(yd, xd)] - moved).sum(axis=(1, 2))
-                    cx, cy = left = best(plain + header["penalty"] * distance, offset_x,
-                                         offset_y)[0]
+                    cx, cy = best(plain + pen * distance, offset_x, offset_y)[0]
+                    left = above[bx] = (0, 0) if band_lost else (cx, cy)
 
                     # sub-sample offset per axis from the plain SADs, then the clamped centre
                     surface, i, j = plain.reshape(2 * span + 1, -1), cy + span, cx + span
