@@ -15,7 +15,8 @@ the zero-vector build and those worked through the motion chain, and the
 fourth the review of the tile cache that allocates at post and the cases
 found by random runs with motion and failing reads. The fifth gives the review
 of the spatial filter and of the fine-search centre taken from the coarse cost
-surface.
+surface, and the sixth the review of the coarse prediction from the block row
+above and of steered-angle compounding.
 
 The table below lists the findings of the first review.
 
@@ -253,4 +254,23 @@ of the fine-search centre taken from the coarse cost surface.
    search clamped its centre to 5, so a read            the descriptor carries it.         lies inside its posted window
    fell outside the posted window.                                                         and that the window covers the
                                                                                            warp source
+== =========================================== ======== ================================== ==================================
+
+The table below lists the findings of the review of the coarse prediction and
+of steered-angle compounding.
+
+== =========================================== ======== ================================== ==================================
+#  Failing case                                Severity Change                             Cover
+== =========================================== ======== ================================== ==================================
+49 At 8x8 the left-neighbour loop of the new   minor    The budget row is 41 + Pc cycles   ``top_tput_512x512_b8``,
+   predictor (band read, differences, adder             with Pc at most 16 at 8x8. The     ``top_tput_2048x128_b8`` (1.25
+   tree, penalty, compare, median) takes about          SADs are computed into a double-   cycles per pixel at the reset
+   10 stages, so a block takes about 51 of its          buffered table ahead of the loop,  PENALTY). The coarse unit test
+   57 cycles where the budget row showed 41.            which holds only the penalty add,  of cycles per block is not yet in
+                                                        compare and median.                the suite.
+50 With the 8 x 4 support an 8x8 SAD sums 32   minor    The penalty is scaled by the       ``top_motion_accuracy_b16``,
+   samples and a 16x16 SAD 16, so one penalty           support's sample count over 16 as  ``_b8``, ``_zoom_b16``,
+   weighs twice as much at 16x16, and a value           well as by depth (specification    ``_zoom_b8`` at the reset PENALTY,
+   tuned for 8x8 over-smooths 16x16.                    8.2).                              ``model_phantoms``,
+                                                                                           ``make penalty-sweep``
 == =========================================== ======== ================================== ==================================

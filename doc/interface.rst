@@ -266,7 +266,7 @@ FORMAT       12:8    RANGE          16    RW     Search range, 4 to 16 pixels
 FORMAT       18:16   HISTORY        5     RW     History depth, 1 to 5 frames
 FILTER       7:0     EXCL_MULT      48    RW     Exclusion multiple, 4 fraction bits
 FILTER       15:8    CUT_FRACTION   128   RW     Scene-cut fraction over 256
-FILTER       23:16   PENALTY        0     RW     Coarse vector penalty
+FILTER       23:16   PENALTY        8     RW     Coarse vector penalty, section 8.2
 BLEND        8:0     WEIGHT         256   RW     Persistence weight, 0 to 256
 SPATIAL      0       ENABLE         0     RW     Spatial filter on
 SPATIAL      24:16   STRENGTH       256   RW     Filter strength, 0 to 256
@@ -528,14 +528,43 @@ Candidate order. Within each search step, the best candidate has the lowest
 cost. Among equal costs the one with the smaller ``|vx| + |vy|`` wins, and
 among those the first in raster order (vy ascending, then vx ascending).
 
-Coarse search. The current block's decimated support is 4 x 4 decimated
-samples: at B = 16 the samples ``(4bx + i, 4by + j)``, at B = 8 the samples
-``(2bx - 1 + i, 2by - 2 + j)``, i, j in 0..3, each clamped into the decimated
-frame. The reference is the decimated copy of frame t-1, clamped likewise.
-With C = ceil(R / 4), every decimated displacement (cx, cy) in ``[-C, C]^2``
-is evaluated with cost ``SAD_d + PENALTY x (|cx - lx| + |cy - ly|)``, where
-(lx, ly) is the coarse vector of the block to the left in the same row and
-(0, 0) for the first block of a row.
+Coarse search. The current block's decimated support depends on the block
+size. The table below gives its samples, each clamped into the decimated
+frame, and their count N.
+
+===== ========================== ================ ===
+B     Columns xd                 Rows yd          N
+===== ========================== ================ ===
+16    ``4bx + i``, i in 0..3     ``4by + j``      16
+8     ``2bx - 3 + i``, i in 0..7 ``2by - 2 + j``  32
+===== ========================== ================ ===
+
+In both cases j is in 0..3. At B = 8 the support holds the block's own two
+decimated rows and the two rows above it, and the block's two decimated
+columns with three more on each side. The reference is the decimated copy of
+frame t-1, and the reference sample of candidate (cx, cy) at support sample
+(xd, yd) is taken at ``(xd + cx, yd + cy)`` and clamped into the decimated
+frame as well. With C = ceil(R / 4), every decimated displacement (cx, cy) in
+``[-C, C]^2`` is evaluated with the cost
+
+``SAD_d + Pen x (|cx - px| + |cy - py|)``, with
+``Pen = PENALTY x 2^(D - 8) x N / 16``,
+
+where SAD_d is the sum of absolute differences over the N support samples, D
+the sample depth in bits and (px, py) the block's coarse prediction. The
+scaling keeps one PENALTY value at the same weight against SAD_d for every
+depth and both block sizes. PENALTY 0 gives the plain full search.
+
+Coarse prediction. The coarse vectors of the block row above are kept (up to
+512 entries), and each is replaced by the current row's winner as soon as that
+is decided. In the first block row of a frame the prediction is the coarse
+vector of the block to the left, and (0, 0) for the first block. In every
+later row it is the component-wise median of the coarse vectors of the block
+to the left (L), the block above (A) and the block above and to the right
+(AR). In the first column L is replaced by A, and in the last column AR is
+replaced by A. A block whose coarse result is lost (its decimated band lines
+contain a sample of a failed burst, section 9.2) counts as (0, 0) wherever it
+is a neighbour. The prediction never uses the vectors of an earlier frame.
 
 Sub-sample offset. The coarse search also keeps the plain decimated SAD
 ``S(cx, cy)`` of every candidate, without the penalty. For the winner

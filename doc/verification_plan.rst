@@ -49,7 +49,8 @@ Fine            ``dv/unit/fine``     Fine search, DEV, window failure rule, cycl
 Composer        ``dv/unit/composer`` Predictors, field band, refinement, failures, rate
 DRAM model      ``dv/unit/dma``      Self-check of the memory model
 Model scenarios ``dv/model``         Hand-worked outcomes of the model
-Model accuracy  ``dv/model``         Motion accuracy of the specified search
+Model accuracy  ``dv/model``         Motion accuracy of the specified search on textures and on
+                                     the two accuracy phantoms, over PENALTY
 Spatial filter  ``dv/unit/spatial``  Filter against the model, pass-through, frame boundaries, resets
 =============== ==================== ==========================================================
 
@@ -133,8 +134,13 @@ Backpressure without loss                     ``top_sink_hold``, ``top_stall70``
 All candidates equal                          ``top_equal_candidates``
 Median and blend                              ``median_*``, every top-level test
 Motion search to a quarter pixel              ``top_motion_accuracy_b16``, ``_b8``,
-                                              ``model_accuracy``, ``fine_shift``
+                                              ``_zoom_b16``, ``_zoom_b8``,
+                                              ``model_accuracy``, ``model_phantoms``,
+                                              ``fine_shift``
 Coarse search, penalty, current ring          ``coarse_*``
+Coarse prediction from the row above, its     ``make test-model`` (every phantom of
+edge rules and lost neighbours, penalty       ``dv/tests/cases``, with read errors),
+scaling, 8 x 4 support at 8x8                 every top-level test with motion
 Sub-sample offset, clamped fine-search        ``coarse_surface_*`` (constructed cost
 centre and its window post                    surfaces), ``coarse_random_*``,
                                               ``top_motion_edge_s95``, ``_s96``
@@ -226,7 +232,9 @@ Throughput with 70% video stalls    ``top_tput_stall_512x512_b16``        Report
 Worst-case read load                ``top_tput_worst_512x512_b8``         Reported
 Cache conflicts                     ``top_tput_opposite_b16``, ``_b8``,   1.25 cycles
                                     ``top_tput_rotation_b16``, ``_b8``    per pixel
-Motion accuracy                     ``top_motion_accuracy_b16``, ``_b8``  95%
+Motion accuracy                     ``top_motion_accuracy_b16``, ``_b8``, 95%
+                                    ``top_motion_accuracy_zoom_b16``,
+                                    ``_zoom_b8``
 Speckle reduction, no motion        ``top_speckle_static``                1.6
 Speckle reduction with motion       ``top_speckle_motion``                1.6
 Throughput, filter on               ``top_tput_sp_512x512_b16``, ``_b8``, 1.25 cycles
@@ -252,10 +260,10 @@ and AWREADY, WREADY and ARREADY each high on a random 70% of cycles, with the
 source always valid and the sink always ready. The content is a smooth
 texture with 30% multiplicative speckle, new in every frame, that moves by two
 pixels on one axis and one on the other between frames, the direction turning
-by a quarter turn each frame. RANGE is 16, PENALTY 0 and HISTORY 5. Eight
-frames are run, the period is measured from the first output pixel of each
-frame from frame 4 on to that of the next frame, and the latency of every
-line of every frame is compared with the limit. Each test also reports the R
+by a quarter turn each frame. RANGE is 16, PENALTY is its reset value of 8
+and HISTORY is 5. Eight frames are run, the period is measured from the first
+output pixel of each frame from frame 4 on to that of the next frame, and the
+latency of every line of every frame is compared with the limit. Each test also reports the R
 beats per cycle over the measured periods.
 
 ``top_tput_worst_512x512_b8`` replaces the texture with flat speckle that is
@@ -284,25 +292,89 @@ figures come from the ``top_tput_*`` runs without ``_sp``.
 -------------------
 
 ``top_motion_accuracy_b16`` and ``top_motion_accuracy_b8`` run 128x96 frames
-of 10 bits at RANGE 16 and PENALTY 0. The content is a sum of six plane waves
-of 0.03 to 0.12 cycles per pixel (the band of ``texture_subpixel.hex``), with
-directions spread over a half turn,
-computed at the exact displaced position so that every shift is exact. The
-ten shifts between frames range from (0.25, -0.5) to (-15.5, 14.5) pixels and
-take every quarter-pixel fraction and both signs on both axes. Vector index 0
-of frame t is read from its field entry in DRAM before the slot is reused,
-and is compared with the true shift.
+of 8 bits at RANGE 16, HISTORY 5 and the reset PENALTY of 8. The content is a
+sum of six plane waves of 0.03 to 0.12 cycles per pixel (the band of
+``texture_subpixel.hex``), with directions spread over a half turn, computed
+at the exact displaced position so that every shift is exact. The waves are
+drawn from the test's seed alone (71 at 16x16, 72 at 8x8), so the model
+testbench ``tb_model_phantoms`` draws the same phantom again. The ten shifts
+between frames range from (0.25, -0.5) to (-15.5, 14.5) pixels and take every
+quarter-pixel fraction and both signs on both axes. Vector index 0 of frame t
+is read from its field entry in DRAM before the slot is reused, and is
+compared with the true shift.
+
+``top_motion_accuracy_zoom_b16`` and ``_zoom_b8`` run ``zoom_rotation.hex``,
+ten 192x144 frames of 8 bits written by ``dv/scripts/make_phantoms.py``. Its
+texture (six plane waves of 0.02 to 0.07 cycles per pixel, light noise)
+turns by 0.01 rad and grows by 1% per frame about the frame centre and drifts
+by (2.6, -1.8) pixels per frame, so the motion varies smoothly across the
+frame, by up to 3.2 pixels per component between the blocks of one frame,
+and every true vector is within 4.3 pixels per component. The true
+vector of each block is taken at its centre and kept, in 1/64 pixel, in
+``zoom_rotation_truth.txt`` from the same script. The field region is
+compared with the model byte for byte, so the test measures the model
+frame's vectors.
 
 A block is textured when its mean absolute deviation ``DEV / B^2`` is at
 least ``8 x 2^(D-8)``, D being the depth in bits. A block is counted when it
-is textured, lies whole inside the frame, and the block displaced by the true
-shift, with the samples its interpolation reads, lies inside the frame. A
+is textured, lies whole inside the frame, and the block displaced by its true
+vector, with the samples its interpolation reads, lies inside the frame. A
 counted block is within a quarter pixel when valid flag 0 of its entry is set
 and each component differs from the true vector by at most one quarter pixel.
 The figure is the share of counted blocks within a quarter pixel. Textured
 blocks whose true match reaches outside the frame are reported on a separate
 line and not judged, because the clamped samples there do not hold the moved
-content.
+content. Each of the four tests also runs a model of its own at PENALTY 0 on
+the same frames and prints that figure on a ``RESULT`` line, reported only.
+
+``make penalty-sweep`` measures the model alone at 8 bits for PENALTY 0 to 64
+on both phantoms at both block sizes, and on the band and natural textures of
+``model_accuracy`` (seed 1), first with the release 1.1 support of 4 x 4
+decimated samples at 8x8 and then with the 8 x 4 support of the
+specification. The 16x16 figures do not depend on the 8x8 support. The table
+below gives the share of counted blocks within a quarter pixel, in percent,
+with the 8 x 4 support.
+
+======= ======= ======= ======= ======= ======= ======= ======= =======
+PENALTY Test    Test    Zoom    Zoom    Band    Band    Natural Natural
+        16x16   8x8     16x16   8x8     16x16   8x8     16x16   8x8
+======= ======= ======= ======= ======= ======= ======= ======= =======
+0       95.7    92.2    90.3    90.1    96.3    93.2    88.2    64.3
+2       96.6    92.9    93.2    91.2    97.5    93.4    88.4    64.3
+4       97.4    93.1    94.8    92.0    97.9    93.4    88.7    64.4
+8       98.6    92.2    96.8    92.6    98.6    93.6    88.8    64.4
+16      99.7    89.8    99.0    92.9    97.3    93.5    88.5    64.3
+32      98.6    63.5    99.6    92.2    87.0    86.8    86.9    63.4
+64      79.1    82.7    99.4    88.7    68.7    74.3    79.6    58.8
+======= ======= ======= ======= ======= ======= ======= ======= =======
+
+The table below gives the 8x8 figures of the same runs with the 4 x 4
+support.
+
+======= ======= ======= ======= =======
+PENALTY Test    Zoom    Band    Natural
+        8x8     8x8     8x8     8x8
+======= ======= ======= ======= =======
+0       89.1    81.0    90.2    63.1
+2       90.2    83.0    91.3    63.2
+4       91.1    85.0    91.8    63.6
+8       91.7    87.8    92.3    63.6
+16      91.0    91.4    92.2    63.4
+32      79.3    91.9    84.9    62.3
+64      70.2    91.5    76.6    54.0
+======= ======= ======= ======= =======
+
+No PENALTY gives 95% at 8x8 on both phantoms with either support. The reset
+value of 8 (``PENALTY_RESET``) keeps the 8 x 4 support and gives the best
+lower of the two 8x8 figures (92.2% and 92.6%) among the values that keep
+16x16 at 97.1% or more on the test phantom. Both 8x8 figures miss the 95%
+target (section 7).
+
+The textures of ``model_accuracy`` are reported and not judged. A new
+texture every third frame, shifts drawn up to the search range and, for the
+natural texture, a 1/f spectrum down to 1/64 cycles per pixel probe the
+limits of the search rather than the requirement's textured content, so the
+natural texture stays far below 95% at any PENALTY.
 
 5.3 Speckle reduction
 ---------------------
@@ -484,19 +556,17 @@ Line and branch coverage are measured by the same target.
 The list below gives the tests that fail against the present build, and the
 weaknesses of the motion tests.
 
-1. On the accuracy content the model's own vectors put 340 of 350 counted
-   blocks (97.1%) within a quarter pixel at 16x16 blocks, and 1450 of 1542
-   (94.0%) at 8x8 blocks, which is below the target of 95% (``make test``,
-   ``top_motion_accuracy_b16`` and ``_b8``, printed on an ``INFO`` line). The
-   block is compared with the model bit for bit, so ``top_motion_accuracy_b8``
-   fails on its figure with a design that follows the specification, and it
-   is listed in ``dv/tests/known_issues.txt``. Of the 92 misses at 8x8, 85 are
-   more than one pixel from the true vector, where the coarse search on
-   decimated samples settled in a wrong basin, and 7 lie within one pixel of
-   it. The sub-sample offset of the fine-search centre raised the 8x8 figure
-   from 1437 to 1450 blocks and left the 16x16 figure unchanged. The target
-   of the specification's section 10 stands, and the search of section 8.2
-   does not meet it at 8x8 on this content.
+1. At the reset PENALTY of 8 the model puts 92.2% of the counted blocks of
+   the test phantom (1329 of 1442) and 92.6% of the rotation and zoom
+   phantom (3028 of 3269) within a quarter pixel at 8x8 blocks, below the
+   target of 95% (``make penalty-sweep``, section 5.2). At 16x16 the figures
+   are 98.6% (345 of 350) and 96.8% (767 of 792). The block is compared with
+   the model bit for bit, so ``top_motion_accuracy_b8`` and
+   ``top_motion_accuracy_zoom_b8`` fail on their figures with a design that
+   follows the specification, and both are listed in
+   ``dv/tests/known_issues.txt``. No PENALTY from 0 to 64 reaches 95% at 8x8
+   on both phantoms, with the 4 x 4 or the 8 x 4 support. The target of the
+   specification's section 10 stands.
 2. ``speckle_motion.hex`` holds six frames, so only two frames with four
    references enter the speckle figure with motion.
 3. The motion-accuracy figure leaves out partial blocks and blocks whose true

@@ -106,7 +106,7 @@ package vtnr_pkg;
   localparam int unsigned COARSE_W = 3;  // signed decimated pixels, -4 to 4
   localparam int unsigned MAX_COARSE = 4;  // ceil(MAX_RANGE / 4)
   localparam int unsigned PENALTY_W = 8;
-  localparam logic [PENALTY_W-1:0] PENALTY_RESET = PENALTY_W'(0);
+  localparam logic [PENALTY_W-1:0] PENALTY_RESET = PENALTY_W'(8);
   localparam int unsigned LEVEL_W = PIXEL_W + 1;  // signed block level offset
 
   // absolute-difference arrays of the fine estimator and the composer

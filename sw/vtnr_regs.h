@@ -194,7 +194,7 @@
 
 #define VTNR_SIZE_RESET                 0x00400040u
 #define VTNR_FORMAT_RESET               0x00051010u
-#define VTNR_FILTER_RESET               0x00008030u
+#define VTNR_FILTER_RESET               0x00088030u
 #define VTNR_BLEND_RESET                0x00000100u
 #define VTNR_SPATIAL_RESET              0x01000000u
 #define VTNR_SPATIAL_EDGE_RESET         0x00400020u

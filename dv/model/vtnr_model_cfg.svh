@@ -12,7 +12,7 @@ class vtnr_model_cfg;
   int unsigned     hist_depth       = 5;
   int unsigned     excl_mult        = 48;
   int unsigned     cut_fraction     = 128;
-  int unsigned     penalty          = 0;
+  int unsigned     penalty          = 8;
   int unsigned     weight           = 256;
   bit              sp_enable        = 1'b0;
   int unsigned     sp_strength      = 256;

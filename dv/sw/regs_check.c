@@ -108,7 +108,7 @@ static const struct field fields[] = {
 
     FIELD("FILTER",     "EXCL_MULT",       7,  0,  48, "4.2", VTNR_FILTER_EXCL_MULT),
     FIELD("FILTER",     "CUT_FRACTION",   15,  8, 128, "4.2", VTNR_FILTER_CUT_FRACTION),
-    FIELD("FILTER",     "PENALTY",        23, 16,   0, "4.2", VTNR_FILTER_PENALTY),
+    FIELD("FILTER",     "PENALTY",        23, 16,   8, "4.2", VTNR_FILTER_PENALTY),
 
     FIELD("BLEND",      "WEIGHT",          8,  0, 256, "4.2", VTNR_BLEND_WEIGHT),
 

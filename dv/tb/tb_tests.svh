@@ -651,7 +651,7 @@ task automatic test_registers();
       32'h1FFF_1FFF, 32'h0007_1F13, 32'h00FF_FFFF, 32'h0000_01FF, 32'h01FF_0001, 32'h00FF_FFFF, 32'h7F
   };
   logic [31:0] resets  [$] = '{
-      32'h0040_0040, 32'h0005_1010, 32'h0000_8030, 32'h0000_0100, 32'h0100_0000, 32'h0040_0020, 32'h0
+      32'h0040_0040, 32'h0005_1010, 32'h0008_8030, 32'h0000_0100, 32'h0100_0000, 32'h0040_0020, 32'h0
   };
   logic [31:0] data;
 
@@ -792,7 +792,7 @@ task automatic test_throughput();
   int unsigned      stall = 0;
   int unsigned      judge = 1;
   int unsigned      range = 16;
-  int unsigned      penalty = 0;
+  int unsigned      penalty = vtnr_pkg::PENALTY_RESET;
   string            motion = "global";
   string            content = "texture";
   int unsigned      dram_hold = 0;
@@ -1366,7 +1366,7 @@ task automatic test_speckle(string path, string label, bit moving);
           weight == 256;
           excl_mult == 48;
           cut_fraction == 128;
-          penalty == 0;
+          penalty == vtnr_pkg::PENALTY_RESET;
         })
       vtnr_tb_log::error("register set randomization failed");
     set.width = width;

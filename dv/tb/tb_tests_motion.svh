@@ -13,7 +13,7 @@ function automatic vtnr_tb_cfg motion_set(int unsigned width, int unsigned heigh
         hist_depth == 5;
         excl_mult == 48;
         cut_fraction == 128;
-        penalty == 0;
+        penalty == vtnr_pkg::PENALTY_RESET;
         weight == 256;
       })
     vtnr_tb_log::error("register set randomization failed");
@@ -29,32 +29,235 @@ endfunction
 // ===========================================================================
 
 // Steps spread over the whole range of RANGE 16, in quarter pixels, with
-// every fraction and sign on both axes. The texture band is that of
-// texture_subpixel.hex.
+// every fraction and sign on both axes, at 8-bit depth. The texture band is
+// that of texture_subpixel.hex, and the texture is drawn from the test's
+// seed alone, as tb_model_phantoms draws it again.
+int accuracy_steps_x[$] = '{1, -5, 10, -15, 22, -29, 37, -45, 54, -62};
+int accuracy_steps_y[$] = '{-2, 3, -7, 13, -19, 26, -33, 42, -50, 58};
+
+function automatic vtnr_motion_scene accuracy_scene();
+  vtnr_motion_scene moving;
+
+  process::self().srandom(seed);
+  moving = new(128, 96, 8, 6, 0.03, 0.12);
+  moving.set_steps(accuracy_steps_x, accuracy_steps_y);
+  return moving;
+endfunction
+
 task automatic test_motion_accuracy();
   int unsigned      block16 = 1;
-  int               steps_x                                                  [$] = '{
-      1, -5, 10, -15, 22, -29, 37, -45, 54, -62
-  };
-  int               steps_y                                                  [$] = '{
-      -2, 3, -7, 13, -19, 26, -33, 42, -50, 58
-  };
   vtnr_motion_scene moving;
+  vtnr_model        plain;
+  vtnr_model_frame  frame;
+  int unsigned      hits = 0;
+  int unsigned      blocks = 0;
 
   void'($value$plusargs("block16=%d", block16));
   reset_block(10);
-  cfg    = motion_set(128, 96, block16[0]);
-  moving = new(cfg.width, cfg.height, cfg.depth_bits(), 6, 0.03, 0.12);
-  moving.set_steps(steps_x, steps_y);
+  cfg = motion_set(128, 96, block16[0]);
+  cfg.depth_code = 0;
+  cfg.place_slots();
+  moving = accuracy_scene();
   random_memory();
   commit_set(cfg);
 
-  for (int f = 0; f <= steps_x.size(); f++) begin
+  for (int f = 0; f <= accuracy_steps_x.size(); f++) begin
     void'(send_frame(moving));
     if (f == 0) continue;
     truth_x[f] = moving.truth_x[f];
     truth_y[f] = moving.truth_y[f];
   end
+
+  // the same phantom at PENALTY 0, model only
+  plain  = penalty0_model(128, 96, block16[0]);
+  moving = accuracy_scene();
+  for (int f = 0; f <= accuracy_steps_x.size(); f++) begin
+    plain_frame(plain, moving.next_frame(), 128, 96, frame);
+    if (f == 0) continue;
+    for (int b = 0; b < frame.field_vx.size(); b++) begin
+      int block = block16[0] ? 16 : 8;
+      int bx = b % (128 / block);
+      int by = b / (128 / block);
+      int true_x = moving.truth_x[f];
+      int true_y = moving.truth_y[f];
+      if (block_deviation(frame, bx, by, block) < 8 * block * block) continue;
+      if (bx * block + (true_x >>> 2) < 0 || by * block + (true_y >>> 2) < 0 ||
+          (bx + 1) * block + (true_x >>> 2) >= 128 || (by + 1) * block + (true_y >>> 2) >= 96)
+        continue;
+      blocks++;
+      if (frame.field_valid[b][0] &&
+          near_vector($signed(frame.field_vx[b][0]), $signed(frame.field_vy[b][0]), true_x, true_y))
+        hits++;
+    end
+  end
+  $display("RESULT motion_accuracy_penalty0 block %0d %.1f%% of %0d textured blocks within a quarter pixel, model at PENALTY 0 REPORTED",
+           block16[0] ? 16 : 8, 100.0 * hits / (blocks > 0 ? blocks : 1), blocks);
+endtask
+
+// ===========================================================================
+// Motion accuracy on the rotation and zoom phantom
+// ===========================================================================
+
+// A register set of the accuracy tests for a model run of its own
+function automatic vtnr_model penalty0_model(int unsigned width, int unsigned height, bit block16);
+  vtnr_model_cfg set = new();
+  vtnr_model     side = new();
+
+  set.width        = width;
+  set.height       = height;
+  set.depth_code   = 0;
+  set.block16      = block16;
+  set.search_range = 16;
+  set.hist_depth   = 5;
+  set.penalty      = 0;
+  foreach (set.slot_base[s]) set.slot_base[s] = 64'h1_0000_0000 + 64'h40_0000 * s;
+  side.estimators_present = 1'b1;
+  side.coarse_columns     = model.coarse_columns;
+  side.write_live(set);
+  side.write_commit();
+  side.write_enable(1'b1);
+  return side;
+endfunction
+
+function automatic void plain_frame(vtnr_model side, pix_array_t pix, int width, int height,
+                                    output vtnr_model_frame frame);
+  for (int y = 0; y < height; y++)
+  for (int x = 0; x < width; x++)
+  side.push_beat(pix[y*width+x], x == 0 && y == 0, x == width - 1);
+  if (!side.pop_frame(frame)) vtnr_tb_log::error("no frame from the PENALTY 0 model");
+endfunction
+
+// mean absolute deviation of the edge-replicated block, times B x B
+function automatic longint block_deviation(vtnr_model_frame frame, int bx, int by, int block);
+  int     width = int'(frame.cfg.width);
+  int     height = int'(frame.cfg.height);
+  longint sum = 0;
+  longint dev = 0;
+  int     mean;
+  int     value;
+
+  for (int j = 0; j < block; j++)
+  for (int i = 0; i < block; i++)
+  sum += frame.stored_pix[clamp_int(by * block + j, 0, height - 1) * width +
+                          clamp_int(bx * block + i, 0, width - 1)];
+  mean = int'((sum + block * block / 2) / (block * block));
+  for (int j = 0; j < block; j++)
+  for (int i = 0; i < block; i++) begin
+    value = frame.stored_pix[clamp_int(by * block + j, 0, height - 1) * width +
+                             clamp_int(bx * block + i, 0, width - 1)];
+    dev += value > mean ? value - mean : mean - value;
+  end
+  return dev;
+endfunction
+
+// Hits of one frame's vectors to reference index 0 against the true vector
+// of each block at its centre, in 1/64 pixel. A block counts when it is
+// textured and its whole match at its own true vector lies inside the frame.
+function automatic void zoom_hits(vtnr_model_frame frame, int block, int truth[int],
+                                  int truth_y[int], inout int unsigned hits,
+                                  inout int unsigned blocks);
+  int width = int'(frame.cfg.width);
+  int height = int'(frame.cfg.height);
+
+  for (int by = 0; by < height / block; by++) begin
+    for (int bx = 0; bx < width / block; bx++) begin
+      int  b = by * (width / block) + bx;
+      real true_x = real'(truth[(by<<16)|bx]) / 64.0;
+      real true_y = real'(truth_y[(by<<16)|bx]) / 64.0;
+      real error_x = real'($signed(frame.field_vx[b][0])) / 4.0 - true_x;
+      real error_y = real'($signed(frame.field_vy[b][0])) / 4.0 - true_y;
+
+      if (block_deviation(frame, bx, by, block) < 8 * block * block) continue;
+      if ($floor(bx * block + true_x) < 0.0 || $floor(by * block + true_y) < 0.0 ||
+          $ceil(bx * block + block - 1 + true_x) > real'(width - 1) ||
+          $ceil(by * block + block - 1 + true_y) > real'(height - 1))
+        continue;
+      blocks++;
+      if (frame.field_valid[b][0] && error_x * error_x <= 0.0625 + 1.0e-9 &&
+          error_y * error_y <= 0.0625 + 1.0e-9)
+        hits++;
+    end
+  end
+endfunction
+
+// The field region of every frame is compared with the model's byte for
+// byte, so the model frame's vectors are those the block wrote.
+task automatic test_motion_accuracy_zoom();
+  string           path = "dv/tests/cases/zoom_rotation.hex";
+  string           truth_path = "dv/tests/cases/zoom_rotation_truth.txt";
+  int unsigned     block16 = 1;
+  int              block;
+  pix_array_t      images[$];
+  int              width;
+  int              height;
+  int              frames;
+  int              depth;
+  int              fd;
+  string           line;
+  int              entry          [6];
+  int              zoom_x         [int][int];
+  int              zoom_y         [int][int];
+  vtnr_model       plain;
+  vtnr_model_frame frame;
+  int unsigned     hits = 0;
+  int unsigned     blocks = 0;
+  int unsigned     plain_hits = 0;
+  int unsigned     plain_blocks = 0;
+  real             share;
+
+  void'($value$plusargs("block16=%d", block16));
+  block = block16[0] ? 16 : 8;
+  reset_block(10);
+  if (!load_phantom(path, width, height, frames, depth, images)) return;
+  fd = $fopen(truth_path, "r");
+  if (fd == 0) begin
+    vtnr_tb_log::error($sformatf("cannot open %s", truth_path));
+    return;
+  end
+  while ($fgets(line, fd) > 0) begin
+    if (line.len() < 2 || line.substr(0, 1) == "//") continue;
+    if ($sscanf(line, "%d %d %d %d %d %d", entry[0], entry[1], entry[2], entry[3], entry[4],
+                entry[5]) != 6) begin
+      vtnr_tb_log::error($sformatf("%s: line not parsed: %s", truth_path, line));
+      $fclose(fd);
+      return;
+    end
+    if (entry[0] != block) continue;
+    zoom_x[entry[1]][(entry[3]<<16)|entry[2]] = entry[4];
+    zoom_y[entry[1]][(entry[3]<<16)|entry[2]] = entry[5];
+  end
+  $fclose(fd);
+  if (depth != 8 || frames < 2 || zoom_x.size() != frames - 1) begin
+    vtnr_tb_log::error($sformatf("%s: %0d frames of depth %0d with truth for %0d cannot be judged",
+                                 path, frames, depth, zoom_x.size()));
+    return;
+  end
+
+  cfg = motion_set(width, height, block16[0]);
+  cfg.depth_code = 0;
+  cfg.place_slots();
+  random_memory();
+  commit_set(cfg);
+  plain = penalty0_model(width, height, block16[0]);
+  foreach (images[f]) begin
+    int where;
+    source.push(vtnr_scene::build(images[f], width, height, SHAPE_NORMAL, where));
+    wait_source_idle();
+    while (scoreboard.frames_compared < f + 1) @(posedge clk);
+    plain_frame(plain, images[f], width, height, frame);
+    if (f == 0) continue;
+    zoom_hits(scoreboard.last_compared, block, zoom_x[f], zoom_y[f], hits, blocks);
+    zoom_hits(frame, block, zoom_x[f], zoom_y[f], plain_hits, plain_blocks);
+  end
+
+  share = 100.0 * hits / (blocks > 0 ? blocks : 1);
+  $display("RESULT motion_accuracy_zoom block %0d %.1f%% of %0d textured blocks within a quarter pixel, limit 95%% %s",
+           block, share, blocks, vtnr_tb_log::verdict(1'b1, blocks > 0 && share >= 95.0));
+  $display("RESULT motion_accuracy_zoom_penalty0 block %0d %.1f%% of %0d textured blocks within a quarter pixel, model at PENALTY 0 REPORTED",
+           block, 100.0 * plain_hits / (plain_blocks > 0 ? plain_blocks : 1), plain_blocks);
+  if (blocks == 0 || share < 95.0)
+    vtnr_tb_log::error($sformatf("motion accuracy on %s %.1f%% at block %0d below 95%%", path,
+                                 share, block));
 endtask
 
 function automatic void report_accuracy();
@@ -343,6 +546,7 @@ task automatic run_motion_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "motion_accuracy":   test_motion_accuracy();
+    "motion_accuracy_zoom": test_motion_accuracy_zoom();
     "motion_borders":    test_motion_borders();
     "motion_range":      test_motion_range();
     "scene_cut":         test_scene_cut();

@@ -40,7 +40,7 @@ class vtnr_input_monitor;
   function void reset();
     size_reg         = 32'h0040_0040;
     format_reg       = 32'h0005_1010;
-    filter_reg       = 32'h0000_8030;
+    filter_reg       = 32'h0008_8030;
     blend_reg        = 32'h0000_0100;
     spatial_reg      = 32'h0100_0000;
     spatial_edge_reg = 32'h0040_0020;
