@@ -467,7 +467,7 @@ task automatic test_config_random();
   config_live.hist_depth      = 5;
   config_live.excl_mult       = 48;
   config_live.cut_fraction    = 128;
-  config_live.penalty         = 0;
+  config_live.penalty         = vtnr_pkg::PENALTY_RESET;
   config_live.weight          = 256;
   config_live.sp_enable       = 1'b0;
   config_live.sp_strength     = 256;
