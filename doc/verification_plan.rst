@@ -138,9 +138,10 @@ Motion search to a quarter pixel              ``top_motion_accuracy_b16``, ``_b8
                                               ``model_accuracy``, ``model_phantoms``,
                                               ``fine_shift``
 Coarse search, penalty, current ring          ``coarse_*``
-Coarse prediction from the row above, its     ``make test-model`` (every phantom of
-edge rules and lost neighbours, penalty       ``dv/tests/cases``, with read errors),
-scaling, 8 x 4 support at 8x8                 every top-level test with motion
+Coarse prediction from the row above, its     ``model_predict`` (hand-worked rows),
+edge rules and lost neighbours, penalty       ``make test-model`` (every phantom of
+scaling, 8 x 4 support at 8x8                 ``dv/tests/cases``, with read errors),
+                                              every top-level test with motion
 Sub-sample offset, clamped fine-search        ``coarse_surface_*`` (constructed cost
 centre and its window post                    surfaces), ``coarse_random_*``,
                                               ``top_motion_edge_s95``, ``_s96``
