@@ -49,6 +49,7 @@ Fine            ``dv/unit/fine``     Fine search, DEV, window failure rule, cycl
 Composer        ``dv/unit/composer`` Predictors, field band, refinement, failures, rate
 DRAM model      ``dv/unit/dma``      Self-check of the memory model
 Model scenarios ``dv/model``         Hand-worked outcomes of the model
+Model coarse    ``dv/model``         Hand-worked coarse predictions and penalty scaling
 Model accuracy  ``dv/model``         Motion accuracy of the specified search on textures and on
                                      the two accuracy phantoms, over PENALTY
 Spatial filter  ``dv/unit/spatial``  Filter against the model, pass-through, frame boundaries, resets
