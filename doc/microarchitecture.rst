@@ -180,7 +180,8 @@ from the newest entry and its frame distance with a chain of compares and
 subtractions of K, which needs no divider. Only three bits of the distance are
 used, because a non-empty list always starts with the previous frame at that
 point. ``steer_high`` and ``steer_break`` empty the list in the same cycle as
-the other flush causes and raise ``EV_ANGLE_ERR``. A frame refused for an index
+the other flush causes, and ``EV_ANGLE_ERR`` is raised with the frame's
+grant, so an admission cut short by a reset raises nothing. A frame refused for an index
 of K or more is marked in ``no_history_r`` of its tag, and its end of frame
 does not push the list. A change of ANGLES is part of ``format_change``. At K
 of 2 or more, ``num_refs`` counts the list entries whose frame distance is

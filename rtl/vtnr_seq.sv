@@ -148,6 +148,7 @@ module vtnr_seq
   logic                                       steer_break;
   logic                                       angle_flush;
   logic                                       angle_drop_r;
+  logic                                       angle_error_r;
   logic       [   NUM_CTX-1:0]                no_history_r;
 
   // frame counters
@@ -271,14 +272,16 @@ module vtnr_seq
   // the start-of-frame beat, and with it the index, until the grant.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sof_steer_r  <= '0;
-      angle_drop_r <= 1'b0;
+      sof_steer_r   <= '0;
+      angle_drop_r  <= 1'b0;
+      angle_error_r <= 1'b0;
     end else begin
       if ((state_r == S_IDLE) && (state_nxt != S_IDLE)) begin
         sof_steer_r <= i_sof_steer;
       end
       if (state_r == S_FLUSH) begin
-        angle_drop_r <= steer_high;
+        angle_drop_r  <= steer_high;
+        angle_error_r <= angle_flush;
       end
     end
   end
@@ -645,7 +648,7 @@ module vtnr_seq
     events_nxt[EV_WRITE_ERR]   = write_err;
     events_nxt[EV_CONFIG_ERR]  = commit_refuse;
     events_nxt[EV_STATS_READY] = 1'b0;
-    events_nxt[EV_ANGLE_ERR]   = (state_r == S_FLUSH) && angle_flush;
+    events_nxt[EV_ANGLE_ERR]   = grant && angle_error_r;
   end
 
   // The record is taken from the burst's own report, never from the context
@@ -730,7 +733,7 @@ module vtnr_seq
       ? 3'(list_len_r) : committed_cfg_r.hist_depth - 3'd1));
   a_single_angle_no_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    events_nxt[EV_ANGLE_ERR] |-> compounding && (state_r == S_FLUSH));
+    events_nxt[EV_ANGLE_ERR] |-> compounding && grant);
   a_single_angle_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant && !compounding |-> !angle_drop_r);
 

@@ -492,7 +492,8 @@ module vtnr_seq_props
     h_steer_admit_ok = 1'b1;
     if (state > STATE_FLUSH) begin
       h_steer_admit_ok = u_seq.angle_drop_r == u_seq.steer_high &&
-          (!u_seq.angle_drop_r || u_seq.list_len_r == '0);
+          (!u_seq.angle_drop_r || u_seq.list_len_r == '0) &&
+          (!u_seq.angle_error_r || (u_seq.compounding && u_seq.list_len_r == '0));
       if (u_seq.list_len_r != '0) begin
         h_steer_admit_ok = h_steer_admit_ok &&
             u_seq.committed_cfg_r.angles == list_angles &&
