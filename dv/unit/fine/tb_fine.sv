@@ -89,6 +89,49 @@ module tb_fine;
   int                       gap_percent = 0;
   int                       edge_tile_percent = 50;
   int                       lost_percent = 10;  // blocks whose band lines failed
+  int                       angles_low = 1;  // K drawn per frame
+  int                       angles_high = 1;
+  int                       depth_fixed = -1;  // -1 draws the depth
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  localparam int SIGN_NEGATIVE = 0;
+  localparam int SIGN_ZERO = 1;
+  localparam int SIGN_POSITIVE = 2;
+
+  class fine_coverage;
+    int angles;
+    int sign;
+    bit block16;
+
+    covergroup cg_fine_level;
+      cp_angles: coverpoint angles {bins k[] = {[1 : 5]};}
+      cp_sign: coverpoint sign {bins negative = {0}; bins zero = {1}; bins positive = {2};}
+      cp_block: coverpoint block16 {bins b8 = {0}; bins b16 = {1};}
+      x_angles_sign: cross cp_angles, cp_sign;
+      x_block_sign: cross cp_block, cp_sign;
+    endgroup
+
+    function new();
+      cg_fine_level = new();
+    endfunction
+
+    function void sample_block(int angles, int offset, bit block16);
+      this.angles  = angles;
+      sign         = offset < 0 ? SIGN_NEGATIVE : offset == 0 ? SIGN_ZERO : SIGN_POSITIVE;
+      this.block16 = block16;
+      cg_fine_level.sample();
+    endfunction
+  endclass
+
+  fine_coverage             cov = new();
+  int unsigned              offsets_seen                 [6] [3];  // by K and sign
+  int unsigned              frames_by_angles             [6];
+  int unsigned              largest_sad = 0;
+  int unsigned              need_offsets = 0;  // of each sign at K >= 2
+  int unsigned              need_sad = 0;  // largest SAD_0 compared
 
   // ===========================================================================
   // Bench state
@@ -452,7 +495,7 @@ module tb_fine;
     ctx.frame            = FRAME_W'(frame_number++);
     ctx.cfg.width        = DIM_W'(width);
     ctx.cfg.height       = DIM_W'(height);
-    ctx.cfg.depth        = depth_e'($urandom_range(0, 3));
+    ctx.cfg.depth        = depth_fixed >= 0 ? depth_e'(depth_fixed) : depth_e'($urandom_range(0, 3));
     ctx.cfg.block16      = block16;
     ctx.cfg.search_range = RANGE_W'(range);
     ctx.cfg.hist_depth   = 3'($urandom_range(1, 5));
@@ -460,6 +503,8 @@ module tb_fine;
     ctx.cfg.cut_fraction = 8'($urandom());
     ctx.cfg.penalty      = 8'($urandom());
     ctx.cfg.weight       = 9'($urandom_range(0, 256));
+    ctx.cfg.angles       = ANGLES_W'(angles_low == angles_high ? angles_low :
+                                     $urandom_range(angles_low, angles_high));
     ctx.geom             = geom_of(ctx.cfg);
     ctx.slot             = SLOT_W'($urandom_range(0, NUM_SLOTS - 1));
     ctx.num_refs         = 3'(refs);
@@ -501,6 +546,7 @@ module tb_fine;
     ctx   = make_ctx(width, height, block16, range, have_ref);
     frame = new(ctx_index, ctx);
     frame.fill(content);
+    frames_by_angles[frame.angles]++;
     frame.pick_all_centres(centre_mode);
     if (fail_tiles != 0 && chance(edge_tile_percent) && frame.fail_edge_tile(2000)) edge_frames++;
     else frame.fail_tiles(fail_tiles);
@@ -556,6 +602,12 @@ module tb_fine;
         end
 
         expected.want   = frame.predict(desc, expected.check_vec, expected.check_sad, window_hit);
+        if (ctx.ref_avail[0]) begin
+          cov.sample_block(frame.angles, frame.offset, block16);
+          offsets_seen[frame.angles][frame.offset<0?SIGN_NEGATIVE:frame.offset==0?SIGN_ZERO:SIGN_POSITIVE]++;
+          if (expected.check_sad && expected.want.sad[0] > largest_sad)
+            largest_sad = expected.want.sad[0];
+        end
         // v1 is lost by the block's own band lines or its own fine window
         expected.want.v1_lost = desc.v1_lost || (ctx.ref_avail[0] && window_hit);
         expected.row    = row;
@@ -583,12 +635,13 @@ module tb_fine;
 
   // frame with every setting drawn from the given limits
   task automatic play_random(int max_width, int max_height, int fail_percent, int noref_percent,
-                             int fail_in_percent);
+                             int fail_in_percent, int level_percent = 0);
     bit block16 = 1'($urandom_range(0, 1));
     int range = $urandom_range(MIN_RANGE, MAX_RANGE);
     int content;
 
-    case ($urandom_range(
+    if (level_percent != 0 && chance(level_percent)) content = CONTENT_LEVEL;
+    else case ($urandom_range(
         0, 9
     ))
       0: content = CONTENT_NOISE;
@@ -798,6 +851,51 @@ module tb_fine;
         measure_budget("fine_cycles_per_block_b16", BUDGET_B16);
       end
 
+      // level-compensated search at K >= 2, against the same frames at K = 1
+      "level": begin
+        angles_low          = 2;
+        angles_high         = MAX_ANGLES;
+        out_ready_percent   = 80;
+        cache_ready_percent = 80;
+        cache_latency       = LATENCY_RANDOM;
+        gap_percent         = 10;
+        need_offsets        = 40;
+        repeat (6) play_random(128, 112, 10, 0, 0, 70);
+      end
+
+      "level_k1": begin
+        out_ready_percent = 80;
+        need_offsets      = 0;
+        repeat (4) play_random(128, 112, 10, 0, 0, 100);
+      end
+
+      "level_mixed": begin
+        angles_low          = 1;
+        angles_high         = MAX_ANGLES;
+        out_ready_percent   = 70;
+        lb_ready_percent    = 70;
+        cache_ready_percent = 70;
+        cache_latency       = LATENCY_RANDOM;
+        gap_percent         = 20;
+        repeat (10) play_random(160, 144, 30, 10, 10, 40);
+      end
+
+      // full-scale samples at 16x16 and 16-bit depth, where the SAD is widest
+      "level_extreme": begin
+        angles_low  = 2;
+        angles_high = MAX_ANGLES;
+        depth_fixed = int'(DEPTH_16);
+        need_sad    = 1 << 22;
+        repeat (2) play_frame(96, 80, 1'b1, $urandom_range(MIN_RANGE, MAX_RANGE), CONTENT_EXTREME,
+                              CENTRE_MIXED, 1'b1, 0, 1'b0);
+        repeat (2) play_frame(96, 80, 1'b1, $urandom_range(MIN_RANGE, MAX_RANGE), CONTENT_LEVEL,
+                              CENTRE_SHIFT, 1'b1, 0, 1'b0);
+        angles_low  = 1;
+        angles_high = 1;
+        play_frame(96, 80, 1'b1, $urandom_range(MIN_RANGE, MAX_RANGE), CONTENT_EXTREME,
+                   CENTRE_MIXED, 1'b1, 0, 1'b0);
+      end
+
       default: begin
         $display("ERROR unknown test %s", test);
         $display("TEST FAILED");
@@ -813,6 +911,8 @@ module tb_fine;
 
     ctx_table = '0;
     desc_in   = '0;
+    foreach (offsets_seen[k, sign]) offsets_seen[k][sign] = 0;
+    foreach (frames_by_angles[k]) frames_by_angles[k] = 0;
     foreach (line_row[i]) line_row[i] = -1;
     foreach (ctx_pending[i]) ctx_pending[i] = 0;
     foreach (lb_mem[l, w]) lb_mem[l][w] = garbage_word();
@@ -838,6 +938,29 @@ module tb_fine;
         fail("reference search missed the known shift in over 2% of the blocks");
     end
     if (blocks_checked == 0) fail("no block checked");
+    for (int k = 1; k <= MAX_ANGLES; k++)
+      if (frames_by_angles[k] != 0)
+        $display("K=%0d: %0d frames, level offsets negative %0d zero %0d positive %0d", k,
+                 frames_by_angles[k], offsets_seen[k][0], offsets_seen[k][1], offsets_seen[k][2]);
+    $display("largest SAD_0 compared %0d", largest_sad);
+    if (need_offsets != 0) begin
+      int unsigned negative = 0;
+      int unsigned positive = 0;
+      for (int k = 2; k <= MAX_ANGLES; k++) begin
+        negative += offsets_seen[k][SIGN_NEGATIVE];
+        positive += offsets_seen[k][SIGN_POSITIVE];
+        if (frames_by_angles[k] == 0) fail($sformatf("goal not reached: no frame at K = %0d", k));
+      end
+      if (negative < need_offsets || positive < need_offsets)
+        fail($sformatf("goal not reached: %0d negative and %0d positive offsets, %0d needed",
+                       negative, positive, need_offsets));
+    end
+    if (largest_sad < need_sad)
+      fail($sformatf("goal not reached: largest SAD_0 %0d, %0d needed", largest_sad, need_sad));
+    for (int k = 1; k <= MAX_ANGLES; k++)
+      for (int sign = 0; sign < 3; sign++)
+        if (k == 1 && sign != SIGN_ZERO && offsets_seen[k][sign] != 0)
+          fail("testbench: a level offset at K = 1");
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -14,6 +14,10 @@ package tb_fine_pkg;
   localparam int CONTENT_FLAT = 2;  // both images constant
   localparam int CONTENT_SMOOTH = 3;  // exact sub-pixel shift of a smooth texture
   localparam int CONTENT_DIAGONAL = 4;  // stripes along x + y, moved along x
+  localparam int CONTENT_LEVEL = 5;  // shifted copy with a level step per band
+  localparam int CONTENT_EXTREME = 6;  // samples at 0 or full scale only
+
+  localparam int SAD_LIMIT = (1 << SAD_W) - 1;
 
   localparam int CENTRE_MIXED = 0;
   localparam int CENTRE_EXTREME = 1;  // -R, 0 or R per component
@@ -97,6 +101,10 @@ package tb_fine_pkg;
     bit failed_tile[];  // tile_row x strips + strip
     vec_t centre_of[];  // full pixels per block, in block order
     bit sticky;
+    int angles;  // K, level compensation from 2
+    int level_of_band[];  // level added to the reference, per band of 8 lines
+    int offset;  // level offset of the last block predicted
+    int unsigned largest_sad;
 
     function new(int ctx_index, ctx_t ctx);
       this.ctx_index = ctx_index;
@@ -117,11 +125,15 @@ package tb_fine_pkg;
       sticky         = 1'b0;
       shift_x        = 0;
       shift_y        = 0;
+      angles         = ctx.cfg.angles >= 2 ? int'(ctx.cfg.angles) : 1;
+      offset         = 0;
+      largest_sad    = 0;
     endfunction
 
     function string describe();
-      return $sformatf("ctx %0d frame %0d %0dx%0d B=%0d R=%0d depth=%0d ref_avail=%b", ctx_index,
-                       ctx.frame, width, height, block, range, int'(ctx.cfg.depth), ctx.ref_avail);
+      return $sformatf("ctx %0d frame %0d %0dx%0d B=%0d R=%0d depth=%0d K=%0d ref_avail=%b",
+                       ctx_index, ctx.frame, width, height, block, range, int'(ctx.cfg.depth),
+                       angles, ctx.ref_avail);
     endfunction
 
     // =========================================================================
@@ -161,6 +173,28 @@ package tb_fine_pkg;
           shift_y = 0;
           shift_copy(0);
         end
+        CONTENT_LEVEL: begin
+          if ($urandom_range(0, 1) != 0) fill_smooth(reference);
+          else foreach (reference.pixel[i]) reference.pixel[i] = $urandom() & mask;
+          pick_shift();
+          shift_copy($urandom_range(0, 6));
+          add_levels();
+        end
+        CONTENT_EXTREME: begin
+          int pattern = $urandom_range(0, 2);
+          for (int y = 0; y < height; y++) begin
+            for (int x = 0; x < width; x++) begin
+              bit high;
+              case (pattern)
+                0:       high = ((x + y) % 2) != 0;
+                1:       high = ((x / 2 + y) % 2) != 0;
+                default: high = $urandom_range(0, 1) != 0;
+              endcase
+              reference.put(x, y, high ? mask : 0);
+              current.put(x, y, (high ^ ($urandom_range(0, 7) != 0)) ? mask : 0);
+            end
+          end
+        end
         default: begin
           foreach (reference.pixel[i]) reference.pixel[i] = $urandom() & mask;
           pick_shift();
@@ -168,6 +202,24 @@ package tb_fine_pkg;
           add_flat_patches($urandom_range(0, 4));
         end
       endcase
+    endfunction
+
+    // A level step per band of 8 lines, of either sign and up to half of full
+    // scale, added to the reference and clamped, as a shadow or an echo would.
+    function void add_levels();
+      level_of_band = new[(height + 7) / 8];
+      foreach (level_of_band[b]) begin
+        int spread = int'(mask) / 2;
+        case ($urandom_range(0, 3))
+          0:       level_of_band[b] = 0;
+          1:       level_of_band[b] = $urandom_range(1, spread);
+          2:       level_of_band[b] = -int'($urandom_range(1, spread));
+          default: level_of_band[b] = int'($urandom_range(0, 2 * spread)) - spread;
+        endcase
+      end
+      for (int y = 0; y < height; y++)
+      for (int x = 0; x < width; x++)
+      reference.put(x, y, clamp(int'(reference.at(x, y)) + level_of_band[y/8], 0, int'(mask)));
     endfunction
 
     function void pick_shift();
@@ -268,16 +320,29 @@ package tb_fine_pkg;
 
     // Current pixels are edge-replicated, reference positions are not, so
     // a pixel past the frame compares its replica with its own position.
-    function int unsigned cost(int bx, int by, int vx, int vy);
-      int unsigned sad = 0;
+    // With K >= 2 each difference is reduced by the block's level offset and
+    // the sum saturates.
+    function int unsigned cost(int bx, int by, int vx, int vy, int off = 0);
+      longint sad = 0;
       for (int j = 0; j < block; j++) begin
         for (int i = 0; i < block; i++) begin
           int x = bx * block + i;
           int y = by * block + j;
-          sad += int'(magnitude(int'(current.at(x, y)) - int'(reference.sample(x, y, vx, vy))));
+          sad += magnitude(int'(reference.sample(x, y, vx, vy)) - int'(current.at(x, y)) - off);
         end
       end
-      return sad;
+      return sad > SAD_LIMIT ? SAD_LIMIT : int'(sad);
+    endfunction
+
+    // (Sw - Sb + B^2/2) >>> log2(B^2), Sw over the B x B whole-pixel samples
+    // at the search centre, clamped into the frame
+    function int level_offset(int bx, int by, int hx, int hy, int unsigned block_sum);
+      int sum_window = 0;
+      if (angles < 2) return 0;
+      for (int j = 0; j < block; j++)
+      for (int i = 0; i < block; i++) sum_window += int'(reference.at(bx * block + hx + i,
+                                                                      by * block + hy + j));
+      return floor_div(sum_window - int'(block_sum) + block * block / 2, block * block);
     endfunction
 
     // the search centre is taken as given, in full pixels
@@ -300,7 +365,7 @@ package tb_fine_pkg;
     endfunction
 
     function void search(int bx, int by, vec_t middle, output int vx, output int vy,
-                         output int unsigned sad);
+                         output int unsigned sad, input int off = 0);
       int          cx = centre(middle.x);
       int          cy = centre(middle.y);
       int          limit = 4 * range;
@@ -315,7 +380,7 @@ package tb_fine_pkg;
           int px = cx + dx;
           int py = cy + dy;
           if (magnitude(px) <= range && magnitude(py) <= range) begin
-            int unsigned sad_here = cost(bx, by, 4 * px, 4 * py);
+            int unsigned sad_here = cost(bx, by, 4 * px, 4 * py, off);
             if (!found || better(sad_here, 4 * px, 4 * py, best_sad, best_x, best_y)) begin
               best_sad = sad_here;
               best_x   = 4 * px;
@@ -335,7 +400,7 @@ package tb_fine_pkg;
             int qx = centre_x + step * dx;
             int qy = centre_y + step * dy;
             if (magnitude(qx) <= limit && magnitude(qy) <= limit) begin
-              int unsigned sad_here = cost(bx, by, qx, qy);
+              int unsigned sad_here = cost(bx, by, qx, qy, off);
               if (better(sad_here, qx, qy, best_sad, best_x, best_y)) begin
                 best_sad = sad_here;
                 best_x   = qx;
@@ -432,7 +497,10 @@ package tb_fine_pkg;
         int unsigned sad;
         window_hit = window_failed(bx, by, in.centre);
         sticky     = sticky | window_hit;
-        search(bx, by, in.centre, vx, vy, sad);
+        offset     = level_offset(bx, by, centre(in.centre.x), centre(in.centre.y),
+                                  int'(in.block_sum));
+        search(bx, by, in.centre, vx, vy, sad, offset);
+        if (sad > largest_sad) largest_sad = sad;
         out.vec[0].x     = vec_comp_t'(vx);
         out.vec[0].y     = vec_comp_t'(vy);
         out.sad[0]       = SAD_W'(sad);
