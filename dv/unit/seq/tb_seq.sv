@@ -30,7 +30,15 @@ module tb_seq;
   localparam int FLUSH_BASE = 2;
   localparam int FLUSH_MALFORMED = 3;
   localparam int FLUSH_EXTRA = 4;
-  localparam int NUM_FLUSHES = 5;
+  localparam int FLUSH_ANGLES = 5;
+  localparam int NUM_FLUSHES = 6;
+
+  // steering index outcomes at K of 2 or more
+  localparam int ANGLE_IN_SEQUENCE = 0;
+  localparam int ANGLE_FIRST = 1;  // list empty, no check
+  localparam int ANGLE_BREAK = 2;
+  localparam int ANGLE_RANGE = 3;  // index of K or more
+  localparam int NUM_ANGLE_CASES = 4;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -53,6 +61,7 @@ module tb_seq;
   err_info_t                     read_err_info;
   err_info_t                     write_err_info;
   logic                          sof_req = 1'b0;
+  logic         [   STEER_W-1:0] sof_steer = '0;
   logic                          sof_grant;
   logic         [     CTX_W-1:0] sof_ctx;
   logic                          frame_end = 1'b0;
@@ -202,6 +211,7 @@ module tb_seq;
     bit churn;  // live-set write every cycle while the request waits
     int reset_row;  // -1 none, -2 a random row
     int late;  // cycles into the request before its commit and flush are written
+    int steer;  // steering index on the start of frame
   } plan_t;
 
   string       test_name;
@@ -228,6 +238,10 @@ module tb_seq;
   int          need_open_reads = 0;
   int          need_requester_errors = 0;  // read errors of every requester
   int          need_frames = 1;
+  int          need_angle[NUM_ANGLE_CASES];
+  int          need_angles_k[MAX_ANGLES+1];  // frames granted at each K
+  int          need_gaps = 0;  // frames whose references skip a distance
+  int          need_failed_drops = 0;  // list frames dropped by a failed slot
 
   // ===========================================================================
   // Reference state
@@ -239,7 +253,9 @@ module tb_seq;
     cfg_t    cfg;
     layout_t layout;
     int      num_refs;
-    int      refs[NUM_REFS];  // frame numbers, newest first
+    int      refs[NUM_REFS];  // frame numbers, newest first; by distance at K of 2 or more
+    int      steer;
+    bit      no_history;  // index of K or more
     bit      ended;
     bit      malformed;
     bit      decided;
@@ -328,6 +344,10 @@ module tb_seq;
   int max_open_reads = 0;
   int descs_checked = 0;
   int requester_errors[NUM_RD];
+  int cover_angle[NUM_ANGLE_CASES];
+  int cover_angles_k[MAX_ANGLES+1];
+  int cover_gaps = 0;
+  int failed_drops = 0;
 
   // ===========================================================================
   // Helpers
@@ -368,6 +388,7 @@ module tb_seq;
     cfg.cut_fraction = 8'd128;
     cfg.penalty      = 8'd0;
     cfg.weight       = 9'd256;
+    cfg.angles       = ANGLES_W'(1);
     return cfg;
   endfunction
 
@@ -381,8 +402,12 @@ module tb_seq;
 
   function automatic bit frame_refers_slot(int frame, int slot);
     for (int k = 0; k < frames[frame].num_refs; k++)
-    if (frames[frame].refs[k] % NUM_SLOTS == slot) return 1'b1;
+    if (frames[frame].refs[k] >= 0 && frames[frame].refs[k] % NUM_SLOTS == slot) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic int angles_of(cfg_t cfg);
+    return cfg.angles >= 2 && cfg.angles <= MAX_ANGLES ? int'(cfg.angles) : 1;
   endfunction
 
   // holds on the start of frame of a frame number under set cfg
@@ -439,10 +464,10 @@ module tb_seq;
     ctx.geom     = geom_expected(frames[number].cfg);
     ctx.slot     = SLOT_W'(frames[number].slot);
     ctx.num_refs = 3'(frames[number].num_refs);
+    ctx.steer    = STEER_W'(frames[number].steer);
     for (int k = 0; k < NUM_REFS; k++) begin
-      ctx.ref_avail[k] = k < frames[number].num_refs;
-      if (k < frames[number].num_refs)
-        ctx.ref_slot[k] = SLOT_W'(frames[number].refs[k] % NUM_SLOTS);
+      ctx.ref_avail[k] = k < frames[number].num_refs && frames[number].refs[k] >= 0;
+      if (ctx.ref_avail[k]) ctx.ref_slot[k] = SLOT_W'(frames[number].refs[k] % NUM_SLOTS);
     end
     return ctx;
   endfunction
@@ -490,6 +515,7 @@ module tb_seq;
       EV_READ_ERR:   return "READ_ERR";
       EV_WRITE_ERR:  return "WRITE_ERR";
       EV_CONFIG_ERR: return "CONFIG_ERR";
+      EV_ANGLE_ERR:  return "ANGLE_ERR";
       default:       return "STATS_READY";
     endcase
   endfunction
@@ -505,7 +531,7 @@ module tb_seq;
       bit     must;
       longint causes[$];
       longint pulses[$];
-      must   = b == EV_CONFIG_ERR || b == EV_READ_ERR || b == EV_WRITE_ERR;
+      must   = b == EV_CONFIG_ERR || b == EV_READ_ERR || b == EV_WRITE_ERR || b == EV_ANGLE_ERR;
       causes = cause_cycles[b];
       pulses = pulse_cycles[b];
       if (pulses.size() > 0) event_driven[b] = 1'b1;
@@ -690,6 +716,7 @@ module tb_seq;
       if (!slot_failed[slot] || int'(wr_ack.row) < slot_fail_row[slot])
         slot_fail_row[slot] = wr_ack.row;
       slot_failed[slot]   = 1'b1;
+      drop_failed(frame);
       wr_record_any       = 1'b1;
       wr_record_exp       = '0;
       wr_record_exp.frame = FRAME_W'(frame);
@@ -742,7 +769,8 @@ module tb_seq;
         if (frame_malformed) begin
           prev_malformed = 1'b1;
           add_cause(EV_LENGTH_ERR);
-        end else begin
+        end else if (!frames[frame].no_history && !(angles_of(frames[frame].cfg) >= 2 &&
+                                                     slot_failed[frames[frame].slot])) begin
           history.push_front(frame);
           if (history.size() > NUM_REFS) void'(history.pop_back());
         end
@@ -751,6 +779,85 @@ module tb_seq;
     if (extra_lines) begin
       prev_extra = 1'b1;
       add_cause(EV_LENGTH_ERR);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Steered-angle sequence, K of 2 or more
+  // ===========================================================================
+
+  // A frame whose slot failed leaves the list, so later frames skip its distance.
+  function automatic void drop_failed(int frame);
+    if (angles_of(frames[frame].cfg) < 2) return;
+    foreach (history[i]) begin
+      if (history[i] == frame) begin
+        history.delete(i);
+        failed_drops++;
+        if (verbose) $display("cycle %0d frame %0d leaves the list, its slot failed", cycle, frame);
+        break;
+      end
+    end
+  endfunction
+
+  // Applied after the flush causes and the scene-cut drop. References are the
+  // list frames within distance K - 1, at position distance - 1.
+  function automatic void angle_rule(int number, ref frame_rec_t rec);
+    int angles;
+    int expected;
+    int distance;
+    int outcome;
+    angles = angles_of(rec.cfg);
+    if (rec.steer >= angles) begin
+      outcome        = ANGLE_RANGE;
+      rec.no_history = 1'b1;
+    end else if (history.size() == 0) outcome = ANGLE_FIRST;
+    else begin
+      distance = number - history[0];
+      expected = (frames[history[0]].steer + distance) % angles;
+      outcome  = rec.steer == expected ? ANGLE_IN_SEQUENCE : ANGLE_BREAK;
+    end
+    cover_angle[outcome]++;
+    if (outcome == ANGLE_BREAK || outcome == ANGLE_RANGE) begin
+      history.delete();
+      add_cause(EV_ANGLE_ERR);
+    end
+
+    rec.num_refs = 0;
+    for (int k = 0; k < NUM_REFS; k++) rec.refs[k] = -1;
+    foreach (history[i]) begin
+      distance = number - history[i];
+      if (distance <= angles - 1) begin
+        rec.refs[distance-1] = history[i];
+        if (distance > rec.num_refs) rec.num_refs = distance;
+      end
+    end
+    for (int k = 0; k < rec.num_refs; k++) begin
+      if (rec.refs[k] < 0) begin
+        cover_gaps++;
+        break;
+      end
+    end
+  endfunction
+
+  // No two frames of one steering index among a frame and its references.
+  function automatic void check_angles_distinct(int number);
+    ctx_t got;
+    int   seen [$];
+    got = ctx_table[sof_ctx];
+    seen.push_back(int'(got.steer));
+    for (int k = 0; k < NUM_REFS; k++) begin
+      int frame;
+      if (!got.ref_avail[k]) continue;
+      frame = number - 1 - k;
+      if (frame < 0) begin
+        fail($sformatf("frame %0d marks a reference at distance %0d, before frame 0", number, k + 1));
+        continue;
+      end
+      foreach (seen[i])
+      if (seen[i] == frames[frame].steer)
+        fail($sformatf("frame %0d references two frames of steering index %0d (distance %0d)",
+                       number, seen[i], k + 1));
+      seen.push_back(frames[frame].steer);
     end
   endfunction
 
@@ -806,6 +913,10 @@ module tb_seq;
       flush = 1'b1;
       cover_flush[FLUSH_EXTRA]++;
     end
+    if (number >= 1 && committed.angles != frames[number-1].cfg.angles) begin
+      flush = 1'b1;
+      cover_flush[FLUSH_ANGLES]++;
+    end
     if (flush) history.delete();
 
     // scene cut of frame number-2
@@ -825,12 +936,18 @@ module tb_seq;
     rec.slot     = slot;
     rec.cfg      = committed;
     rec.layout   = layout_of(committed);
-    rec.num_refs = int'(committed.hist_depth) - 1;
-    if (history.size() < rec.num_refs) rec.num_refs = history.size();
-    for (int k = 0; k < NUM_REFS; k++) rec.refs[k] = k < rec.num_refs ? history[k] : -1;
+    rec.steer    = int'(sof_steer);
+    if (angles_of(committed) == 1) begin
+      rec.num_refs = int'(committed.hist_depth) - 1;
+      if (history.size() < rec.num_refs) rec.num_refs = history.size();
+      for (int k = 0; k < NUM_REFS; k++) rec.refs[k] = k < rec.num_refs ? history[k] : -1;
+    end else begin
+      angle_rule(number, rec);
+    end
     rec.grant_cycle = cycle;
     frames.push_back(rec);
     cover_refs[rec.num_refs]++;
+    cover_angles_k[angles_of(committed)]++;
 
     slot_writer[slot]   = number;
     slot_failed[slot]   = 1'b0;
@@ -842,6 +959,7 @@ module tb_seq;
     req_open           = 1'b0;
     grants++;
 
+    if (angles_of(committed) >= 2) check_angles_distinct(number);
     if (sof_ctx != CTX_W'(rec.ctx))
       fail($sformatf("frame %0d granted with context %0d, expected %0d", number, sof_ctx, rec.ctx));
     expected = ctx_expected(number);
@@ -859,9 +977,11 @@ module tb_seq;
            ));
     if (verbose)
       $display(
-          "cycle %0d grant frame %0d ctx %0d slot %0d refs %0d [%0d %0d %0d %0d] waited %0d (%s)",
+          "cycle %0d grant frame %0d K %0d index %0d ctx %0d slot %0d refs %0d [%0d %0d %0d %0d] waited %0d (%s)",
           cycle,
           number,
+          angles_of(committed),
+          rec.steer,
           rec.ctx,
           slot,
           rec.num_refs,
@@ -1203,6 +1323,24 @@ module tb_seq;
     if (max_open_reads < need_open_reads)
       fail($sformatf("goal not reached: %0d read bursts open on one slot at most", max_open_reads));
     if (grants < need_frames) fail($sformatf("goal not reached: %0d frames granted", grants));
+    for (int a = 0; a < NUM_ANGLE_CASES; a++)
+    if (cover_angle[a] < need_angle[a])
+      fail($sformatf("goal not reached: steering outcome %0d seen %0d times, %0d needed", a,
+                     cover_angle[a], need_angle[a]));
+    for (int k = 1; k <= MAX_ANGLES; k++)
+    if (cover_angles_k[k] < need_angles_k[k])
+      fail($sformatf("goal not reached: %0d frames at K = %0d, %0d needed", cover_angles_k[k], k,
+                     need_angles_k[k]));
+    if (cover_gaps < need_gaps)
+      fail($sformatf("goal not reached: %0d frames with a reference gap", cover_gaps));
+    if (failed_drops < need_failed_drops)
+      fail($sformatf("goal not reached: %0d list frames dropped by a failed slot", failed_drops));
+    $display("frames by K 1 to 5: %0d %0d %0d %0d %0d, K changes %0d", cover_angles_k[1],
+             cover_angles_k[2], cover_angles_k[3], cover_angles_k[4], cover_angles_k[5],
+             cover_flush[FLUSH_ANGLES]);
+    $display("steering: in sequence %0d first %0d break %0d range %0d, gaps %0d, failed drops %0d",
+             cover_angle[0], cover_angle[1], cover_angle[2], cover_angle[3], cover_gaps,
+             failed_drops);
 
     $display("cycles %0d, frames %0d, descriptors %0d, commits %0d passed %0d refused, resets %0d",
              cycle, grants, descs_checked, commits_ok, commits_refused, resets);
@@ -1222,7 +1360,7 @@ module tb_seq;
              requester_errors[1], requester_errors[2], requester_errors[3], requester_errors[4],
              requester_errors[5]);
     for (int b = 0; b < NUM_EVENTS; b++)
-    if (!(b inside {EV_CONFIG_ERR, EV_READ_ERR, EV_WRITE_ERR}))
+    if (!(b inside {EV_CONFIG_ERR, EV_READ_ERR, EV_WRITE_ERR, EV_ANGLE_ERR}))
       if (event_driven[b]) $display("event %s driven by the sequencer and checked", event_name(b));
       else $display("event %s not driven by the sequencer", event_name(b));
   endfunction
@@ -1246,6 +1384,14 @@ module tb_seq;
     end
     for (int b = 0; b < NUM_EVENTS; b++) event_driven[b] = 1'b0;
     for (int r = 0; r < NUM_RD; r++) requester_errors[r] = 0;
+    for (int a = 0; a < NUM_ANGLE_CASES; a++) begin
+      need_angle[a]  = 0;
+      cover_angle[a] = 0;
+    end
+    for (int k = 0; k <= MAX_ANGLES; k++) begin
+      need_angles_k[k]  = 0;
+      cover_angles_k[k] = 0;
+    end
     cfg_live = reset_cfg();
     good_cfg = reset_cfg();
     model_reset();

@@ -13,6 +13,7 @@ typedef struct {
   layout_t layout;
   int      num_refs;
   int      ref_slot[NUM_REFS];
+  bit      ref_used[NUM_REFS];
   plan_t   plan;
   bit      last_desc;
   int      long_reads;
@@ -122,6 +123,7 @@ endfunction
 function automatic void drive_reset_state();
   clear_pulses();
   sof_req        = 1'b0;
+  sof_steer      = '0;
   bsum_valid     = 1'b0;
   desc_ready     = 1'b0;
   enable         = 1'b0;
@@ -257,8 +259,10 @@ function automatic void start_run(int number);
   run.cfg      = frames[number].cfg;
   run.layout   = frames[number].layout;
   run.num_refs = frames[number].num_refs;
-  for (int k = 0; k < NUM_REFS; k++)
-  run.ref_slot[k] = k < run.num_refs ? frames[number].refs[k] % NUM_SLOTS : 0;
+  for (int k = 0; k < NUM_REFS; k++) begin
+    run.ref_used[k] = k < run.num_refs && frames[number].refs[k] >= 0;
+    run.ref_slot[k] = run.ref_used[k] ? frames[number].refs[k] % NUM_SLOTS : 0;
+  end
   run.plan       = cur_plan;
   run.last_desc  = 1'b0;
   run.long_reads = cur_plan.long_reads;
@@ -322,8 +326,9 @@ function automatic void drive_input();
     IN_GAP: begin
       if (in_timer > 0) in_timer--;
       else begin
-        sof_req  = 1'b1;
-        in_state = IN_REQ;
+        sof_req   = 1'b1;
+        sof_steer = STEER_W'(cur_plan.steer);
+        in_state  = IN_REQ;
       end
     end
 
@@ -360,6 +365,7 @@ function automatic void drive_input();
       if (grant_seen) begin
         grant_seen = 1'b0;
         sof_req    = 1'b0;
+        sof_steer  = STEER_W'(cur_plan.steer + 3);
         start_run(grant_frame);
       end
     end
@@ -554,6 +560,9 @@ function automatic void drive_reads();
 
   requester = urange(0, runs[frame].num_refs + 1);
   if (requester >= runs[frame].num_refs) requester = requester - runs[frame].num_refs + RD_DEC;
+  // a distance the list skips is never read
+  if (requester < NUM_REFS && !runs[frame].ref_used[requester]) return;
+  if (requester >= NUM_REFS && !runs[frame].ref_used[0]) return;
   slot = requester < NUM_REFS ? runs[frame].ref_slot[requester] : runs[frame].ref_slot[0];
   if (long_read) begin
     latency = knobs.long_read_len;

@@ -85,6 +85,7 @@ function automatic bit commit_passes(cfg_t cfg, output string why);
     why = $sformatf("RANGE %0d", cfg.search_range);
   else if (cfg.hist_depth < 1 || cfg.hist_depth > 5) why = $sformatf("HISTORY %0d", cfg.hist_depth);
   else if (cfg.weight > 256) why = $sformatf("WEIGHT %0d", cfg.weight);
+  else if (cfg.angles < 1 || cfg.angles > MAX_ANGLES) why = $sformatf("ANGLES %0d", cfg.angles);
   if (why != "") return 1'b0;
 
   layout = layout_of(cfg);
@@ -122,7 +123,7 @@ endfunction
 
 function automatic string cfg_text(cfg_t cfg);
   return $sformatf(
-      "%0dx%0d depth %0d b%0d range %0d hist %0d excl %0d cut %0d pen %0d weight %0d base0 0x%0h",
+      "%0dx%0d depth %0d b%0d range %0d hist %0d excl %0d cut %0d pen %0d weight %0d K %0d base0 0x%0h",
       cfg.width,
       cfg.height,
       cfg.depth,
@@ -133,6 +134,7 @@ function automatic string cfg_text(cfg_t cfg);
       cfg.cut_fraction,
       cfg.penalty,
       cfg.weight,
+      cfg.angles,
       cfg.slot_base[0]
   );
 endfunction
@@ -156,6 +158,8 @@ function automatic string cfg_diff(cfg_t got, cfg_t exp);
     return $sformatf("cfg.penalty %0d, expected %0d", got.penalty, exp.penalty);
   if (got.weight != exp.weight)
     return $sformatf("cfg.weight %0d, expected %0d", got.weight, exp.weight);
+  if (got.angles != exp.angles)
+    return $sformatf("cfg.angles %0d, expected %0d", got.angles, exp.angles);
   for (int s = 0; s < NUM_SLOTS; s++)
   if (got.slot_base[s] != exp.slot_base[s])
     return $sformatf(
@@ -202,12 +206,14 @@ function automatic string ctx_diff(ctx_t got, ctx_t exp);
   text = geom_diff(got.geom, exp.geom);
   if (text != "") return text;
   if (got.slot != exp.slot) return $sformatf("slot %0d, expected %0d", got.slot, exp.slot);
+  if (exp.cfg.angles >= 2 && got.steer != exp.steer)
+    return $sformatf("steer %0d, expected %0d", got.steer, exp.steer);
   if (got.num_refs != exp.num_refs)
     return $sformatf("num_refs %0d, expected %0d", got.num_refs, exp.num_refs);
   if (got.ref_avail != exp.ref_avail)
     return $sformatf("ref_avail %b, expected %b", got.ref_avail, exp.ref_avail);
   for (int k = 0; k < int'(exp.num_refs); k++)
-  if (got.ref_slot[k] != exp.ref_slot[k])
+  if (exp.ref_avail[k] && got.ref_slot[k] != exp.ref_slot[k])
     return $sformatf("ref_slot[%0d] %0d, expected %0d", k, got.ref_slot[k], exp.ref_slot[k]);
   return "";
 endfunction

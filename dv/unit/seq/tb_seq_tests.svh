@@ -453,6 +453,74 @@ function automatic void plans_history();
 endfunction
 
 // =============================================================================
+// Steered-angle sequences
+// =============================================================================
+
+int angle_next = 0;  // index of the next frame in sequence
+
+function automatic cfg_t with_angles(cfg_t base, int angles);
+  cfg_t cfg;
+  cfg        = base;
+  cfg.angles = ANGLES_W'(angles);
+  angle_next = urange(0, angles - 1);
+  return cfg;
+endfunction
+
+// the frame's index follows the cycle, or breaks it, or lies outside it
+function automatic void set_steer(ref plan_t plan, input int angles, int break_pct, int range_pct);
+  if (angles >= 2 && chance(range_pct)) begin
+    plan.steer = urange(angles, (1 << STEER_W) - 1);
+    angle_next = (angle_next + 1) % angles;
+  end else if (angles >= 2 && chance(break_pct)) begin
+    plan.steer = (angle_next + urange(1, angles - 1)) % angles;
+    angle_next = (plan.steer + 1) % angles;
+  end else begin
+    plan.steer = angles >= 2 ? angle_next : urange(0, (1 << STEER_W) - 1);
+    angle_next = (angle_next + 1) % (angles >= 2 ? angles : 1);
+  end
+endfunction
+
+function automatic void plans_angles(int count, int break_pct, int range_pct);
+  for (int i = 0; i < count; i++) begin
+    plan_t plan;
+    plan = plan_random();
+    set_steer(plan, angles_of(plan.write_cfg ? plan.cfg : good_cfg), break_pct, range_pct);
+    plans.push_back(plan);
+  end
+endfunction
+
+function automatic void plans_angles_commit(cfg_t cfg, int count, int break_pct, int range_pct);
+  plan_t plan;
+  plan = plan_commit(cfg);
+  set_steer(plan, angles_of(cfg), break_pct, range_pct);
+  plans.push_back(plan);
+  for (int i = 1; i < count; i++) begin
+    plan = plan_plain();
+    set_steer(plan, angles_of(cfg), break_pct, range_pct);
+    plans.push_back(plan);
+  end
+endfunction
+
+// ANGLES 0, 6 and 7 are refused, 1 to 5 pass
+function automatic void plans_angles_check();
+  cfg_t cfg;
+  cfg = first_cfg(64, 64, 1'b1, 5);
+  plans_angles_commit(with_angles(cfg, 1), 2, 0, 0);
+  for (int angles = 0; angles < 8; angles++) begin
+    cfg_t  trial;
+    plan_t plan;
+    trial        = cfg;
+    trial.angles = ANGLES_W'(angles);
+    plan         = plan_commit(trial);
+    if (angles >= 1 && angles <= MAX_ANGLES) cfg = trial;
+    plan.steer = 0;
+    plans.push_back(plan);
+    plans.push_back(plan_plain());
+  end
+  good_cfg = cfg;
+endfunction
+
+// =============================================================================
 // Test table
 // =============================================================================
 
@@ -523,7 +591,8 @@ function automatic void setup_test();
     "flush": begin
       plans_flush_causes();
       for (int c = 0; c < NUM_FLUSHES; c++) need_flush[c] = 1;
-      need_flush[FLUSH_SIZE] = 4;
+      need_flush[FLUSH_SIZE]   = 4;
+      need_flush[FLUSH_ANGLES] = 0;
       need_wait[WAIT_DRAIN]  = 1;
     end
 
@@ -723,6 +792,115 @@ function automatic void setup_test();
         plans.push_back(plan);
       end
       need_wait[WAIT_ENABLE] = 4;
+    end
+
+    // K changes flush like a size change, a commit of the same K does not
+    "angles_flush": begin
+      cfg_t cfg;
+      cfg = first_cfg(64, 64, 1'b1, 5);
+      plans_angles_commit(with_angles(cfg, 1), 4, 0, 0);
+      plans_angles_commit(with_angles(cfg, 3), 5, 0, 0);
+      plans_angles_commit(cfg, 3, 0, 0);
+      plans_angles_commit(with_angles(cfg, 5), 7, 0, 0);
+      plans_angles_commit(with_angles(cfg, 2), 4, 0, 0);
+      plans_angles_commit(with_angles(cfg, 1), 4, 0, 0);
+      plans_angles_commit(with_angles(cfg, 4), 6, 0, 0);
+      plans_angles_commit(with_angles(cfg, 3), 4, 0, 0);
+      need_flush[FLUSH_ANGLES]       = 6;
+      need_angle[ANGLE_IN_SEQUENCE]  = 20;
+      for (int k = 1; k <= MAX_ANGLES; k++) need_angles_k[k] = 3;
+      need_refs[4] = 2;
+    end
+
+    // write errors take frames out of the list, so references skip distances
+    "angles_gap_k3", "angles_gap_k5": begin
+      cfg_t cfg;
+      int   angles;
+      angles              = test_name == "angles_gap_k3" ? 3 : 5;
+      knobs.write_err_pct = 45;
+      knobs.ack_min       = 2;
+      knobs.ack_max       = urange(30, 200);
+      knobs.gap_max       = 40;
+      knobs.read_pct      = 25;
+      cfg = first_cfg(100, 96, 1'b0, urange(1, 5));
+      plans_angles_commit(with_angles(cfg, angles), 30, 0, 0);
+      need_write_errors             = 8;
+      need_failed_drops             = 4;
+      need_gaps                     = 2;
+      need_angle[ANGLE_IN_SEQUENCE] = 15;
+    end
+
+    "angles_break": begin
+      cfg_t cfg;
+      cfg = first_cfg(64, 64, 1'b1, 5);
+      plans_angles_commit(with_angles(cfg, 3), 24, 20, 12);
+      plans_angles_commit(with_angles(cfg, 5), 24, 20, 12);
+      plans_angles_commit(with_angles(cfg, 2), 12, 20, 12);
+      need_angle[ANGLE_BREAK] = 4;
+      need_angle[ANGLE_RANGE] = 4;
+      need_angle[ANGLE_FIRST] = 6;
+    end
+
+    // reference availability follows the list at K = 5, whatever HISTORY_DEPTH says
+    "angles_list": begin
+      cfg_t cfg;
+      cfg = with_angles(first_cfg(64, 64, 1'b1, 1), 5);
+      plans_angles_commit(cfg, 6, 0, 0);
+      for (int depth = 1; depth <= 5; depth++) begin
+        plan_t plan;
+        cfg.hist_depth = 3'(depth);
+        plan = plan_commit(cfg);
+        set_steer(plan, 5, 0, 0);
+        plans.push_back(plan);
+        repeat (4) begin
+          plan = plan_plain();
+          set_steer(plan, 5, 0, 0);
+          plans.push_back(plan);
+        end
+      end
+      need_refs[4]  = 20;
+      need_frames   = 31;
+    end
+
+    // K = 1 ignores the steering index
+    "angles_k1": begin
+      cfg_t cfg;
+      knobs.cut_pct       = 10;
+      knobs.write_err_pct = 15;
+      cfg = with_angles(first_cfg(64, 64, 1'b1, 1), 1);
+      for (int depth = 1; depth <= 5; depth++) begin
+        cfg.hist_depth = 3'(depth);
+        plans_angles_commit(cfg, 5, 0, 0);
+      end
+      for (int r = 0; r <= NUM_REFS; r++) need_refs[r] = 1;
+      need_angles_k[1] = 25;
+    end
+
+    "angles_commit": begin
+      plans_angles_check();
+      need_refused = 3;
+    end
+
+    "angles_random": begin
+      knobs.commit_pct     = 25;
+      knobs.bad_commit_pct = 10;
+      knobs.flush_pct      = 5;
+      knobs.malformed_pct  = 5;
+      knobs.extra_pct      = 3;
+      knobs.cut_pct        = 12;
+      knobs.write_err_pct  = 15;
+      knobs.read_err_pct   = 3;
+      knobs.ack_max        = urange(40, 600);
+      knobs.gap_max        = urange(0, 20);
+      good_cfg = with_angles(random_cfg(first_cfg(64, 64, 1'b1, 5), 1'b1, 1'b1), urange(2, 5));
+      plans_angles_commit(good_cfg, 1, 0, 0);
+      for (int i = 0; i < 5; i++) begin
+        plans_angles(6, 8, 4);
+        good_cfg = with_angles(good_cfg, urange(1, 5));
+        plans_angles_commit(good_cfg, 1, 8, 4);
+      end
+      need_frames = 30;
+      need_angle[ANGLE_IN_SEQUENCE] = 10;
     end
 
     default: $fatal(1, "unknown test %s", test_name);
