@@ -12,6 +12,7 @@ module tb_composer;
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned REFINED = NUM_REFS - 1;
+  localparam longint SAD_LIMIT = (longint'(1) << SAD_W) - 1;
   localparam logic [PAGE_W-1:0] SLOT_BASE0 = PAGE_W'('h1000);
   localparam logic [PAGE_W-1:0] SLOT_STRIDE = PAGE_W'('h100);
 
@@ -123,6 +124,11 @@ module tb_composer;
   bit          slow_commit;
   bit          perf;
   int          refs_of_frame                                                            [$];
+  int          angles_low;  // K drawn per frame
+  int          angles_high;
+  bit          level_refs;  // a level step per band of 8 lines in every reference
+  bit          extreme;  // samples at 0 or full scale only
+  int          need_offsets;  // level offsets of each sign at K >= 2
 
   int unsigned errors = 0;
   longint      cycle = 0;
@@ -179,6 +185,41 @@ module tb_composer;
   int          frame_end        [int];
   int          failed_seen      [NUM_REFS];
   longint      out_cycle        [       $];
+  int          frame_angles     [int];
+  int unsigned offsets_seen     [6] [3];  // by K and sign
+  int unsigned frames_by_angles [6];
+  longint      largest_sad = 0;
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  class composer_coverage;
+    int angles;
+    int sign;
+    int reference;
+
+    covergroup cg_composer_level;
+      cp_angles: coverpoint angles {bins k[] = {[1 : 5]};}
+      cp_sign: coverpoint sign {bins negative = {0}; bins zero = {1}; bins positive = {2};}
+      cp_reference: coverpoint reference {bins k[] = {[2 : 4]};}
+      x_angles_sign: cross cp_angles, cp_sign;
+      x_reference_sign: cross cp_reference, cp_sign;
+    endgroup
+
+    function new();
+      cg_composer_level = new();
+    endfunction
+
+    function void sample_offset(int angles, int offset, int reference);
+      this.angles    = angles;
+      sign           = offset < 0 ? 0 : offset == 0 ? 1 : 2;
+      this.reference = reference;
+      cg_composer_level.sample();
+    endfunction
+  endclass
+
+  composer_coverage cov = new();
 
   // ===========================================================================
   // Reference model
@@ -202,8 +243,10 @@ module tb_composer;
     return int'(ref_img[ctx][index][clamp_value(y, 0, height-1)*width+clamp_value(x, 0, width-1)]);
   endfunction
 
+  // With K >= 2 every difference is reduced by the level offset and the sum
+  // saturates.
   function automatic longint block_sad(int ctx, int index, int lb_line, int bx, int by, int vx,
-                                       int vy);
+                                       int vy, int off = 0);
     longint total = 0;
     int fx = vx & 3;
     int fy = vy & 3;
@@ -220,10 +263,32 @@ module tb_composer;
         int r = ((4 - fx) * (4 - fy) * a + fx * (4 - fy) * b + (4 - fx) * fy * c + fx * fy * d + 8)
                 >> 4;
         int p = cur_pixel(lb_line, by, x, y);
-        total += (p > r) ? p - r : r - p;
+        total += (r - p - off > 0) ? r - p - off : p + off - r;
       end
     end
+    return total > SAD_LIMIT ? SAD_LIMIT : total;
+  endfunction
+
+  function automatic int current_sum(int lb_line, int bx, int by);
+    int total = 0;
+    for (int j = 0; j < block; j++)
+    for (int i = 0; i < block; i++) total += cur_pixel(lb_line, by, bx * block + i, by * block + j);
     return total;
+  endfunction
+
+  // (Sw - Sb + B^2/2) >>> log2(B^2), Sw over the B x B whole-pixel samples at
+  // the predictor rounded to the nearest pixel with ties downward
+  function automatic int level_offset(int ctx, int index, int bx, int by, int px, int py,
+                                      int block_sum);
+    int hx = floor4(px + 1);
+    int hy = floor4(py + 1);
+    int sum_window = 0;
+    int numerator;
+    for (int j = 0; j < block; j++)
+    for (int i = 0; i < block; i++)
+    sum_window += ref_pixel(ctx, index, bx * block + hx + i, by * block + hy + j);
+    numerator = sum_window - block_sum + block * block / 2;
+    return numerator >>> (block == 16 ? 8 : 6);
   endfunction
 
   function automatic bit window_poisoned(int ctx, int index, int bx, int by, int px, int py);
@@ -268,6 +333,7 @@ module tb_composer;
 
   task automatic setup_frame(input int index, input int refs, output ctx_t ctx);
     int ctx_index = index % NUM_CTX;
+    int angles = angles_low == angles_high ? angles_low : $urandom_range(angles_low, angles_high);
     int blocks_x;
     int blocks_y;
     longint unsigned field_base;
@@ -278,7 +344,10 @@ module tb_composer;
     ctx.frame = FRAME_W'(index + 7);
     ctx.cfg.width = DIM_W'(width);
     ctx.cfg.height = DIM_W'(height);
-    ctx.cfg.depth = DEPTH_10;
+    ctx.cfg.depth = pixel_max > 1023 ? DEPTH_16 : DEPTH_10;
+    ctx.cfg.angles = ANGLES_W'(angles);
+    frame_angles[index] = angles;
+    frames_by_angles[angles]++;
     ctx.cfg.block16 = block16;
     ctx.cfg.search_range = RANGE_W'(range);
     ctx.cfg.hist_depth = 3'd5;
@@ -346,6 +415,16 @@ module tb_composer;
       for (int p = 0; p < width * height; p++) begin
         ref_img[ctx_index][k][p]    = flat_refs ? constant : $urandom_range(0, pixel_max);
         ref_poison[ctx_index][k][p] = ($urandom_range(0, 999) < poison_per_mille);
+        if (extreme) ref_img[ctx_index][k][p] = $urandom_range(0, 1) * pixel_max;
+      end
+      if (level_refs) begin
+        for (int band = 0; band < (height + 7) / 8; band++) begin
+          int level = int'($urandom_range(0, pixel_max)) - pixel_max / 2;
+          for (int y = band * 8; y < band * 8 + 8 && y < height; y++)
+          for (int x = 0; x < width; x++)
+          ref_img[ctx_index][k][y*width+x] =
+              clamp_value(int'(ref_img[ctx_index][k][y*width+x]) + level, 0, pixel_max);
+        end
       end
       if (poison_single) begin
         ref_poison[ctx_index][k][$urandom_range(0, width*height-1)] = 1'b1;
@@ -433,7 +512,13 @@ module tb_composer;
           int best_l1 = 0;
           int best_x = 0;
           int best_y = 0;
+          int offset = 0;
           post_expect_t expected_post;
+          if (frame_angles[index] >= 2)
+            offset = level_offset(ctx_index, k, bx, by, pred_x[k], pred_y[k],
+                                  int'(desc.block_sum));
+          offsets_seen[frame_angles[index]][offset < 0 ? 0 : offset == 0 ? 1 : 2]++;
+          cov.sample_offset(frame_angles[index], offset, k + 2);
           for (int dy = -1; dy <= 1; dy++) begin
             for (int dx = -1; dx <= 1; dx++) begin
               int vx = pred_x[k] + dx;
@@ -441,7 +526,7 @@ module tb_composer;
               longint cost;
               int l1;
               if (vx < -limit || vx > limit || vy < -limit || vy > limit) continue;
-              cost = block_sad(ctx_index, k, int'(desc.lb_line), bx, by, vx, vy);
+              cost = block_sad(ctx_index, k, int'(desc.lb_line), bx, by, vx, vy, offset);
               l1   = (vx < 0 ? -vx : vx) + (vy < 0 ? -vy : vy);
               if (best < 0 || cost < best || (cost == best && l1 < best_l1)) begin
                 best = cost;
@@ -481,6 +566,7 @@ module tb_composer;
           want.vec[k+1].x = VEC_W'(best_x);
           want.vec[k+1].y = VEC_W'(best_y);
           want.sad[k+1] = SAD_W'(best);
+          if (best > largest_sad) largest_sad = best;
           want.sad_valid[k+1] = 1'b1;
           want.failed[k+1] = desc.failed[k+1] || window_sticky[k];
           want.posted[k+1] = 1'b1;
@@ -521,6 +607,8 @@ module tb_composer;
         desc.row_last = (bx == blocks_x - 1);
         desc.frame_last = desc.row_last && (by == blocks_y - 1);
         desc.block_sum = SUM_W'($urandom);
+        if (angles_high >= 2)
+          desc.block_sum = SUM_W'(current_sum(int'(desc.lb_line), bx, by));
         desc.dev_sum = SAD_W'($urandom);
         desc.dev_valid = 1'($urandom);
         desc.coarse.x = VEC_W'($urandom_range(0, 2 * span) - span);
@@ -903,6 +991,8 @@ module tb_composer;
     if (!$value$plusargs("test=%s", test)) test = "basic8";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    foreach (offsets_seen[k, sign]) offsets_seen[k][sign] = 0;
+    foreach (frames_by_angles[k]) frames_by_angles[k] = 0;
     width = 64;
     height = 40;
     vec_max = 0;
@@ -927,6 +1017,11 @@ module tb_composer;
     slow_commit = 1'b0;
     perf = 1'b0;
     refs_of_frame = {4, 4};
+    angles_low = 1;
+    angles_high = 1;
+    level_refs = 1'b0;
+    extreme = 1'b0;
+    need_offsets = 0;
     case (test)
       "basic8": ;
       "basic16": begin
@@ -1061,6 +1156,63 @@ module tb_composer;
         frames = 1;
         refs_of_frame = {4};
       end
+      // level-compensated refinement at K >= 2
+      "level8": begin
+        angles_low = 2;
+        angles_high = MAX_ANGLES;
+        level_refs = 1'b1;
+        width = 70;
+        height = 45;
+        range = 16;
+        frames = 4;
+        refs_of_frame = {4, 3, 4, 4};
+        need_offsets = 40;
+      end
+      "level16": begin
+        angles_low = 2;
+        angles_high = MAX_ANGLES;
+        level_refs = 1'b1;
+        block16 = 1'b1;
+        width = 82;
+        height = 50;
+        range = 12;
+        frames = 4;
+        refs_of_frame = {4, 4, 2, 4};
+        need_offsets = 10;
+      end
+      "level_k1": begin
+        level_refs = 1'b1;
+        width = 70;
+        height = 45;
+        range = 16;
+        frames = 3;
+        refs_of_frame = {4, 4, 3};
+      end
+      "level_mixed": begin
+        angles_low = 1;
+        angles_high = MAX_ANGLES;
+        level_refs = 1'b1;
+        lost_mode = "random";
+        lost_percent = 20;
+        band_lost_percent = 50;
+        field_error_percent = 4;
+        poison_per_mille = 1;
+        frames = 6;
+        refs_of_frame = {4, 2, 4, 3, 4, 4};
+      end
+      // full-scale samples at 16x16 and 16-bit depth, where the SAD is widest
+      "level_extreme": begin
+        angles_low = 2;
+        angles_high = MAX_ANGLES;
+        extreme = 1'b1;
+        pixel_max = 65535;
+        block16 = 1'b1;
+        width = 64;
+        height = 48;
+        range = 8;
+        frames = 3;
+        refs_of_frame = {4, 4, 4};
+      end
       default: begin
         $display("ERROR unknown test %s", test);
         $finish;
@@ -1077,6 +1229,7 @@ module tb_composer;
       for (int x = 0; x < LB_WORDS * 16; x++) begin
         lb_pattern[line][x] = (x < width) ? $urandom_range(0, pixel_max) :
             lb_pattern[line][width-1];
+        if (extreme && x < width) lb_pattern[line][x] = $urandom_range(0, 1) * pixel_max;
       end
       if (words == 0) $display("ERROR empty line");
     end
@@ -1139,6 +1292,28 @@ module tb_composer;
     $display("%0d blocks, %0d posts taken, %0d cycles, failed flags per index %0d %0d %0d %0d",
              blocks_out, posts_seen, cycle, failed_seen[0], failed_seen[1], failed_seen[2],
              failed_seen[3]);
+    for (int k = 1; k <= MAX_ANGLES; k++)
+      if (frames_by_angles[k] != 0)
+        $display("K=%0d: %0d frames, level offsets negative %0d zero %0d positive %0d", k,
+                 frames_by_angles[k], offsets_seen[k][0], offsets_seen[k][1], offsets_seen[k][2]);
+    $display("largest SAD compared %0d", largest_sad);
+    if (offsets_seen[1][0] != 0 || offsets_seen[1][2] != 0) begin
+      $display("ERROR testbench: a level offset at K = 1");
+      errors++;
+    end
+    if (need_offsets != 0) begin
+      int unsigned negative = 0;
+      int unsigned positive = 0;
+      for (int k = 2; k <= MAX_ANGLES; k++) begin
+        negative += offsets_seen[k][0];
+        positive += offsets_seen[k][2];
+      end
+      if (negative < need_offsets || positive < need_offsets) begin
+        $display("ERROR goal not reached: %0d negative and %0d positive offsets, %0d needed",
+                 negative, positive, need_offsets);
+        errors++;
+      end
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
