@@ -512,10 +512,15 @@ function automatic void plans_angles_check();
     trial        = cfg;
     trial.angles = ANGLES_W'(angles);
     plan         = plan_commit(trial);
-    if (angles >= 1 && angles <= MAX_ANGLES) cfg = trial;
-    plan.steer = 0;
+    if (angles >= 1 && angles <= MAX_ANGLES) begin
+      cfg        = trial;
+      angle_next = 0;
+    end
+    set_steer(plan, angles_of(cfg), 0, 0);
     plans.push_back(plan);
-    plans.push_back(plan_plain());
+    plan = plan_plain();
+    set_steer(plan, angles_of(cfg), 0, 0);
+    plans.push_back(plan);
   end
   good_cfg = cfg;
 endfunction
