@@ -349,6 +349,40 @@ module tb_seq;
   int cover_gaps = 0;
   int failed_drops = 0;
 
+  class seq_angle_coverage;
+    int angles;
+    int outcome;
+    int refs;
+    bit gap;
+
+    covergroup cg_seq_angles;
+      cp_angles: coverpoint angles {bins k[] = {[1 : 5]};}
+      cp_outcome: coverpoint outcome {
+        bins in_sequence = {0}; bins first = {1}; bins sequence_break = {2}; bins out_of_range = {3};
+      }
+      cp_refs: coverpoint refs {bins r[] = {[0 : 4]};}
+      cp_gap: coverpoint gap {bins none = {0}; bins skipped = {1};}
+      x_angles_outcome: cross cp_angles, cp_outcome;
+      x_angles_refs: cross cp_angles, cp_refs;
+    endgroup
+
+    function new();
+      cg_seq_angles = new();
+    endfunction
+
+    function void sample_grant(int angles, int outcome, int refs, bit gap);
+      this.angles  = angles;
+      this.outcome = outcome;
+      this.refs    = refs;
+      this.gap     = gap;
+      cg_seq_angles.sample();
+    endfunction
+  endclass
+
+  seq_angle_coverage angle_cov = new();
+  int                last_outcome;  // of the frame last granted at K >= 2
+  bit                last_gap;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -817,6 +851,7 @@ module tb_seq;
       outcome  = rec.steer == expected ? ANGLE_IN_SEQUENCE : ANGLE_BREAK;
     end
     cover_angle[outcome]++;
+    last_outcome = outcome;
     if (outcome == ANGLE_BREAK || outcome == ANGLE_RANGE) begin
       history.delete();
       add_cause(EV_ANGLE_ERR);
@@ -834,6 +869,7 @@ module tb_seq;
     for (int k = 0; k < rec.num_refs; k++) begin
       if (rec.refs[k] < 0) begin
         cover_gaps++;
+        last_gap = 1'b1;
         break;
       end
     end
@@ -937,6 +973,8 @@ module tb_seq;
     rec.cfg      = committed;
     rec.layout   = layout_of(committed);
     rec.steer    = int'(sof_steer);
+    last_outcome = ANGLE_FIRST;
+    last_gap     = 1'b0;
     if (angles_of(committed) == 1) begin
       rec.num_refs = int'(committed.hist_depth) - 1;
       if (history.size() < rec.num_refs) rec.num_refs = history.size();
@@ -948,6 +986,7 @@ module tb_seq;
     frames.push_back(rec);
     cover_refs[rec.num_refs]++;
     cover_angles_k[angles_of(committed)]++;
+    angle_cov.sample_grant(angles_of(committed), last_outcome, rec.num_refs, last_gap);
 
     slot_writer[slot]   = number;
     slot_failed[slot]   = 1'b0;
