@@ -92,6 +92,8 @@ module tb_fine;
   int                       angles_low = 1;  // K drawn per frame
   int                       angles_high = 1;
   int                       depth_fixed = -1;  // -1 draws the depth
+  int                       tie_percent = 0;  // blocks moved onto a rounding tie
+  int unsigned              ties_forced = 0;
 
   // ===========================================================================
   // Cover points
@@ -548,6 +550,7 @@ module tb_fine;
     frame.fill(content);
     frames_by_angles[frame.angles]++;
     frame.pick_all_centres(centre_mode);
+    if (tie_percent != 0) ties_forced += frame.force_ties(tie_percent);
     if (fail_tiles != 0 && chance(edge_tile_percent) && frame.fail_edge_tile(2000)) edge_frames++;
     else frame.fail_tiles(fail_tiles);
     fail_from = (fail_in && have_ref) ? $urandom_range(0, frame.blocks_x * frame.blocks_y - 1) : -1;
@@ -860,7 +863,12 @@ module tb_fine;
         cache_latency       = LATENCY_RANDOM;
         gap_percent         = 10;
         need_offsets        = 40;
-        repeat (6) play_random(128, 112, 10, 0, 0, 70);
+        tie_percent         = 30;
+        for (int frame = 0; frame < 8; frame++) begin
+          angles_low  = 2 + frame % 4;
+          angles_high = angles_low;
+          play_random(128, 112, 10, 0, 0, 70);
+        end
       end
 
       "level_k1": begin
@@ -877,6 +885,7 @@ module tb_fine;
         cache_ready_percent = 70;
         cache_latency       = LATENCY_RANDOM;
         gap_percent         = 20;
+        tie_percent         = 20;
         repeat (10) play_random(160, 144, 30, 10, 10, 40);
       end
 
@@ -886,6 +895,7 @@ module tb_fine;
         angles_high = MAX_ANGLES;
         depth_fixed = int'(DEPTH_16);
         need_sad    = 1 << 22;
+        tie_percent = 30;
         repeat (2) play_frame(96, 80, 1'b1, $urandom_range(MIN_RANGE, MAX_RANGE), CONTENT_EXTREME,
                               CENTRE_MIXED, 1'b1, 0, 1'b0);
         repeat (2) play_frame(96, 80, 1'b1, $urandom_range(MIN_RANGE, MAX_RANGE), CONTENT_LEVEL,
@@ -942,7 +952,8 @@ module tb_fine;
       if (frames_by_angles[k] != 0)
         $display("K=%0d: %0d frames, level offsets negative %0d zero %0d positive %0d", k,
                  frames_by_angles[k], offsets_seen[k][0], offsets_seen[k][1], offsets_seen[k][2]);
-    $display("largest SAD_0 compared %0d", largest_sad);
+    $display("largest SAD_0 compared %0d, blocks moved onto a rounding tie %0d", largest_sad,
+             ties_forced);
     if (need_offsets != 0) begin
       int unsigned negative = 0;
       int unsigned positive = 0;

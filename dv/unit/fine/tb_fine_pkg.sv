@@ -564,6 +564,37 @@ package tb_fine_pkg;
       return middle;
     endfunction
 
+    // Moves one pixel of a share of the blocks so that Sw - Sb + B^2/2 is a
+    // multiple of B^2, where the rounding of the offset is decided.
+    function int force_ties(int percent);
+      int n = block * block;
+      int count = 0;
+      if (angles < 2) return 0;
+      foreach (centre_of[index]) begin
+        int bx = index % blocks_x;
+        int by = index / blocks_x;
+        int x = bx * block;
+        int y = by * block;
+        int delta;
+        int value;
+        if ($urandom_range(0, 99) >= percent) continue;
+        // a pixel on the last column or line is replicated into the block
+        if (x >= width - 1 || y >= height - 1) continue;
+        delta = 0;
+        for (int j = 0; j < block; j++)
+        for (int i = 0; i < block; i++) delta += int'(reference.at(x + centre(centre_of[index].x) + i,
+                                                                    y + centre(centre_of[index].y) + j));
+        delta = delta - int'(block_sum(bx, by)) - n / 2;
+        delta = ((delta % n) + n) % n;
+        value = int'(current.at(x, y));
+        if (value + delta > int'(mask)) delta -= n;
+        if (value + delta < 0) continue;
+        current.put(x, y, value + delta);
+        count++;
+      end
+      return count;
+    endfunction
+
     function void pick_all_centres(int mode);
       centre_of = new[blocks_x * blocks_y];
       foreach (centre_of[i]) centre_of[i] = pick_centre(i % blocks_x, i / blocks_x, mode);
