@@ -240,8 +240,7 @@ module tb_seq;
   int          need_frames = 1;
   int          need_angle[NUM_ANGLE_CASES];
   int          need_angles_k[MAX_ANGLES+1];  // frames granted at each K
-  int          need_gaps = 0;  // frames whose references skip a distance
-  int          need_failed_drops = 0;  // list frames dropped by a failed slot
+  int          need_failed_refs = 0;  // frames at K >= 2 referencing a failed slot
 
   // ===========================================================================
   // Reference state
@@ -303,6 +302,7 @@ module tb_seq;
 
   // outputs that may trail their cause
   longint cause_cycles[NUM_EVENTS][$];
+  longint angle_from[$];  // earliest cycle of each ANGLE_ERR cause
   longint pulse_cycles[NUM_EVENTS][$];
   bit event_driven[NUM_EVENTS];
   err_info_t rd_record_exp;
@@ -347,7 +347,7 @@ module tb_seq;
   int cover_angle[NUM_ANGLE_CASES];
   int cover_angles_k[MAX_ANGLES+1];
   int cover_gaps = 0;
-  int failed_drops = 0;
+  int failed_refs = 0;
 
   class seq_angle_coverage;
     int angles;
@@ -361,7 +361,6 @@ module tb_seq;
         bins in_sequence = {0}; bins first = {1}; bins sequence_break = {2}; bins out_of_range = {3};
       }
       cp_refs: coverpoint refs {bins r[] = {[0 : 4]};}
-      cp_gap: coverpoint gap {bins none = {0}; bins skipped = {1};}
       x_angles_outcome: cross cp_angles, cp_outcome;
       x_angles_refs: cross cp_angles, cp_refs;
     endgroup
@@ -578,14 +577,20 @@ module tb_seq;
         int found;
         found = -1;
         foreach (causes[c]) begin
-          if (causes[c] <= pulses[p] && causes[c] >= pulses[p] - LAG) begin
+          // The steering check is step 4 of a start of frame, so it may come
+          // before the grant by as long as the request waited for its slot.
+          if (b == EV_ANGLE_ERR ? angle_from[c] <= pulses[p] && causes[c] >= pulses[p] - LAG :
+              causes[c] <= pulses[p] && causes[c] >= pulses[p] - LAG) begin
             found = c;
             break;
           end
         end
         if (found < 0)
           fail($sformatf("o_events %s pulse at cycle %0d has no cause", event_name(b), pulses[p]));
-        else causes.delete(found);
+        else begin
+          causes.delete(found);
+          if (b == EV_ANGLE_ERR) angle_from.delete(found);
+        end
       end
       // a reset may swallow the pulse of a cause in its last LAG cycles
       foreach (causes[c])
@@ -594,6 +599,7 @@ module tb_seq;
       cause_cycles[b].delete();
       pulse_cycles[b].delete();
     end
+    angle_from.delete();
   endfunction
 
   // ===========================================================================
@@ -750,7 +756,6 @@ module tb_seq;
       if (!slot_failed[slot] || int'(wr_ack.row) < slot_fail_row[slot])
         slot_fail_row[slot] = wr_ack.row;
       slot_failed[slot]   = 1'b1;
-      drop_failed(frame);
       wr_record_any       = 1'b1;
       wr_record_exp       = '0;
       wr_record_exp.frame = FRAME_W'(frame);
@@ -803,8 +808,7 @@ module tb_seq;
         if (frame_malformed) begin
           prev_malformed = 1'b1;
           add_cause(EV_LENGTH_ERR);
-        end else if (!frames[frame].no_history && !(angles_of(frames[frame].cfg) >= 2 &&
-                                                     slot_failed[frames[frame].slot])) begin
+        end else if (!frames[frame].no_history) begin
           history.push_front(frame);
           if (history.size() > NUM_REFS) void'(history.pop_back());
         end
@@ -820,21 +824,9 @@ module tb_seq;
   // Steered-angle sequence, K of 2 or more
   // ===========================================================================
 
-  // A frame whose slot failed leaves the list, so later frames skip its distance.
-  function automatic void drop_failed(int frame);
-    if (angles_of(frames[frame].cfg) < 2) return;
-    foreach (history[i]) begin
-      if (history[i] == frame) begin
-        history.delete(i);
-        failed_drops++;
-        if (verbose) $display("cycle %0d frame %0d leaves the list, its slot failed", cycle, frame);
-        break;
-      end
-    end
-  endfunction
-
   // Applied after the flush causes and the scene-cut drop. References are the
-  // list frames within distance K - 1, at position distance - 1.
+  // list frames within distance K - 1, at position distance - 1. A frame whose
+  // slot failed keeps its place in the list, so a gap is an error.
   function automatic void angle_rule(int number, ref frame_rec_t rec);
     int angles;
     int expected;
@@ -855,6 +847,7 @@ module tb_seq;
     if (outcome == ANGLE_BREAK || outcome == ANGLE_RANGE) begin
       history.delete();
       add_cause(EV_ANGLE_ERR);
+      angle_from.push_back(req_start);
     end
 
     rec.num_refs = 0;
@@ -870,6 +863,13 @@ module tb_seq;
       if (rec.refs[k] < 0) begin
         cover_gaps++;
         last_gap = 1'b1;
+        break;
+      end
+    end
+    for (int k = 0; k < rec.num_refs; k++) begin
+      if (rec.refs[k] >= 0 && slot_failed[rec.refs[k] % NUM_SLOTS] &&
+          slot_writer[rec.refs[k] % NUM_SLOTS] == rec.refs[k]) begin
+        failed_refs++;
         break;
       end
     end
@@ -1370,16 +1370,15 @@ module tb_seq;
     if (cover_angles_k[k] < need_angles_k[k])
       fail($sformatf("goal not reached: %0d frames at K = %0d, %0d needed", cover_angles_k[k], k,
                      need_angles_k[k]));
-    if (cover_gaps < need_gaps)
-      fail($sformatf("goal not reached: %0d frames with a reference gap", cover_gaps));
-    if (failed_drops < need_failed_drops)
-      fail($sformatf("goal not reached: %0d list frames dropped by a failed slot", failed_drops));
+    if (cover_gaps != 0) fail($sformatf("testbench: %0d reference lists with a gap", cover_gaps));
+    if (failed_refs < need_failed_refs)
+      fail($sformatf("goal not reached: %0d frames at K >= 2 referencing a failed slot",
+                     failed_refs));
     $display("frames by K 1 to 5: %0d %0d %0d %0d %0d, K changes %0d", cover_angles_k[1],
              cover_angles_k[2], cover_angles_k[3], cover_angles_k[4], cover_angles_k[5],
              cover_flush[FLUSH_ANGLES]);
-    $display("steering: in sequence %0d first %0d break %0d range %0d, gaps %0d, failed drops %0d",
-             cover_angle[0], cover_angle[1], cover_angle[2], cover_angle[3], cover_gaps,
-             failed_drops);
+    $display("steering: in sequence %0d first %0d break %0d range %0d, frames referencing a failed slot %0d",
+             cover_angle[0], cover_angle[1], cover_angle[2], cover_angle[3], failed_refs);
 
     $display("cycles %0d, frames %0d, descriptors %0d, commits %0d passed %0d refused, resets %0d",
              cycle, grants, descs_checked, commits_ok, commits_refused, resets);

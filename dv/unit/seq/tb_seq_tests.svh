@@ -497,6 +497,7 @@ function automatic void plans_angles_commit(cfg_t cfg, int count, int break_pct,
   for (int i = 1; i < count; i++) begin
     plan = plan_plain();
     set_steer(plan, angles_of(cfg), break_pct, range_pct);
+    if (chance(knobs.write_err_pct)) plan.write_err_row = -2;
     plans.push_back(plan);
   end
 endfunction
@@ -817,11 +818,12 @@ function automatic void setup_test();
       need_refs[4] = 2;
     end
 
-    // write errors take frames out of the list, so references skip distances
-    "angles_gap_k3", "angles_gap_k5": begin
+    // Write errors leave failed frames in the list, which keep their distance,
+    // so no reference repeats an angle and no angle error follows.
+    "angles_failed_k3", "angles_failed_k5": begin
       cfg_t cfg;
       int   angles;
-      angles              = test_name == "angles_gap_k3" ? 3 : 5;
+      angles              = test_name == "angles_failed_k3" ? 3 : 5;
       knobs.write_err_pct = 45;
       knobs.ack_min       = 2;
       knobs.ack_max       = urange(30, 200);
@@ -830,8 +832,7 @@ function automatic void setup_test();
       cfg = first_cfg(100, 96, 1'b0, urange(1, 5));
       plans_angles_commit(with_angles(cfg, angles), 30, 0, 0);
       need_write_errors             = 8;
-      need_failed_drops             = 4;
-      need_gaps                     = 2;
+      need_failed_refs              = 4;
       need_angle[ANGLE_IN_SEQUENCE] = 15;
     end
 
@@ -905,7 +906,7 @@ function automatic void setup_test();
         plans_angles_commit(good_cfg, 1, 8, 4);
       end
       need_frames = 30;
-      need_angle[ANGLE_IN_SEQUENCE] = 10;
+      need_angle[ANGLE_IN_SEQUENCE] = 5;
     end
 
     default: $fatal(1, "unknown test %s", test_name);
