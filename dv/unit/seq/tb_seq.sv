@@ -30,7 +30,15 @@ module tb_seq;
   localparam int FLUSH_BASE = 2;
   localparam int FLUSH_MALFORMED = 3;
   localparam int FLUSH_EXTRA = 4;
-  localparam int NUM_FLUSHES = 5;
+  localparam int FLUSH_ANGLES = 5;
+  localparam int NUM_FLUSHES = 6;
+
+  // steering index outcomes at K of 2 or more
+  localparam int ANGLE_IN_SEQUENCE = 0;
+  localparam int ANGLE_FIRST = 1;  // list empty, no check
+  localparam int ANGLE_BREAK = 2;
+  localparam int ANGLE_RANGE = 3;  // index of K or more
+  localparam int NUM_ANGLE_CASES = 4;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -204,6 +212,7 @@ module tb_seq;
     bit churn;  // live-set write every cycle while the request waits
     int reset_row;  // -1 none, -2 a random row
     int late;  // cycles into the request before its commit and flush are written
+    int steer;  // steering index on the start of frame
   } plan_t;
 
   string       test_name;
@@ -230,6 +239,9 @@ module tb_seq;
   int          need_open_reads = 0;
   int          need_requester_errors = 0;  // read errors of every requester
   int          need_frames = 1;
+  int          need_angle[NUM_ANGLE_CASES];
+  int          need_angles_k[MAX_ANGLES+1];  // frames granted at each K
+  int          need_failed_refs = 0;  // frames at K >= 2 referencing a failed slot
 
   // ===========================================================================
   // Reference state
@@ -241,7 +253,9 @@ module tb_seq;
     cfg_t    cfg;
     layout_t layout;
     int      num_refs;
-    int      refs[NUM_REFS];  // frame numbers, newest first
+    int      refs[NUM_REFS];  // frame numbers, newest first; by distance at K of 2 or more
+    int      steer;
+    bit      no_history;  // index of K or more
     bit      ended;
     bit      malformed;
     bit      decided;
@@ -289,6 +303,7 @@ module tb_seq;
 
   // outputs that may trail their cause
   longint cause_cycles[NUM_EVENTS][$];
+  longint angle_from[$];  // earliest cycle of each ANGLE_ERR cause
   longint pulse_cycles[NUM_EVENTS][$];
   bit event_driven[NUM_EVENTS];
   err_info_t rd_record_exp;
@@ -330,6 +345,43 @@ module tb_seq;
   int max_open_reads = 0;
   int descs_checked = 0;
   int requester_errors[NUM_RD];
+  int cover_angle[NUM_ANGLE_CASES];
+  int cover_angles_k[MAX_ANGLES+1];
+  int cover_gaps = 0;
+  int failed_refs = 0;
+
+  class seq_angle_coverage;
+    int angles;
+    int outcome;
+    int refs;
+    bit gap;
+
+    covergroup cg_seq_angles;
+      cp_angles: coverpoint angles {bins k[] = {[1 : 5]};}
+      cp_outcome: coverpoint outcome {
+        bins in_sequence = {0}; bins first = {1}; bins sequence_break = {2}; bins out_of_range = {3};
+      }
+      cp_refs: coverpoint refs {bins r[] = {[0 : 4]};}
+      x_angles_outcome: cross cp_angles, cp_outcome;
+      x_angles_refs: cross cp_angles, cp_refs;
+    endgroup
+
+    function new();
+      cg_seq_angles = new();
+    endfunction
+
+    function void sample_grant(int angles, int outcome, int refs, bit gap);
+      this.angles  = angles;
+      this.outcome = outcome;
+      this.refs    = refs;
+      this.gap     = gap;
+      cg_seq_angles.sample();
+    endfunction
+  endclass
+
+  seq_angle_coverage angle_cov = new();
+  int                last_outcome;  // of the frame last granted at K >= 2
+  bit                last_gap;
 
   // ===========================================================================
   // Helpers
@@ -384,8 +436,12 @@ module tb_seq;
 
   function automatic bit frame_refers_slot(int frame, int slot);
     for (int k = 0; k < frames[frame].num_refs; k++)
-    if (frames[frame].refs[k] % NUM_SLOTS == slot) return 1'b1;
+    if (frames[frame].refs[k] >= 0 && frames[frame].refs[k] % NUM_SLOTS == slot) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic int angles_of(cfg_t cfg);
+    return cfg.angles >= 2 && cfg.angles <= MAX_ANGLES ? int'(cfg.angles) : 1;
   endfunction
 
   // holds on the start of frame of a frame number under set cfg
@@ -442,10 +498,10 @@ module tb_seq;
     ctx.geom     = geom_expected(frames[number].cfg);
     ctx.slot     = SLOT_W'(frames[number].slot);
     ctx.num_refs = 3'(frames[number].num_refs);
+    ctx.steer    = STEER_W'(frames[number].steer);
     for (int k = 0; k < NUM_REFS; k++) begin
-      ctx.ref_avail[k] = k < frames[number].num_refs;
-      if (k < frames[number].num_refs)
-        ctx.ref_slot[k] = SLOT_W'(frames[number].refs[k] % NUM_SLOTS);
+      ctx.ref_avail[k] = k < frames[number].num_refs && frames[number].refs[k] >= 0;
+      if (ctx.ref_avail[k]) ctx.ref_slot[k] = SLOT_W'(frames[number].refs[k] % NUM_SLOTS);
     end
     return ctx;
   endfunction
@@ -509,7 +565,7 @@ module tb_seq;
       bit     must;
       longint causes[$];
       longint pulses[$];
-      must   = b == EV_CONFIG_ERR || b == EV_READ_ERR || b == EV_WRITE_ERR;
+      must   = b == EV_CONFIG_ERR || b == EV_READ_ERR || b == EV_WRITE_ERR || b == EV_ANGLE_ERR;
       causes = cause_cycles[b];
       pulses = pulse_cycles[b];
       if (pulses.size() > 0) event_driven[b] = 1'b1;
@@ -522,14 +578,20 @@ module tb_seq;
         int found;
         found = -1;
         foreach (causes[c]) begin
-          if (causes[c] <= pulses[p] && causes[c] >= pulses[p] - LAG) begin
+          // The steering check is step 4 of a start of frame, so it may come
+          // before the grant by as long as the request waited for its slot.
+          if (b == EV_ANGLE_ERR ? angle_from[c] <= pulses[p] && causes[c] >= pulses[p] - LAG :
+              causes[c] <= pulses[p] && causes[c] >= pulses[p] - LAG) begin
             found = c;
             break;
           end
         end
         if (found < 0)
           fail($sformatf("o_events %s pulse at cycle %0d has no cause", event_name(b), pulses[p]));
-        else causes.delete(found);
+        else begin
+          causes.delete(found);
+          if (b == EV_ANGLE_ERR) angle_from.delete(found);
+        end
       end
       // a reset may swallow the pulse of a cause in its last LAG cycles
       foreach (causes[c])
@@ -538,6 +600,7 @@ module tb_seq;
       cause_cycles[b].delete();
       pulse_cycles[b].delete();
     end
+    angle_from.delete();
   endfunction
 
   // ===========================================================================
@@ -746,7 +809,7 @@ module tb_seq;
         if (frame_malformed) begin
           prev_malformed = 1'b1;
           add_cause(EV_LENGTH_ERR);
-        end else begin
+        end else if (!frames[frame].no_history) begin
           history.push_front(frame);
           if (history.size() > NUM_REFS) void'(history.pop_back());
         end
@@ -755,6 +818,83 @@ module tb_seq;
     if (extra_lines) begin
       prev_extra = 1'b1;
       add_cause(EV_LENGTH_ERR);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Steered-angle sequence, K of 2 or more
+  // ===========================================================================
+
+  // Applied after the flush causes and the scene-cut drop. References are the
+  // list frames within distance K - 1, at position distance - 1. A frame whose
+  // slot failed keeps its place in the list, so a gap is an error.
+  function automatic void angle_rule(int number, ref frame_rec_t rec);
+    int angles;
+    int expected;
+    int distance;
+    int outcome;
+    angles = angles_of(rec.cfg);
+    if (rec.steer >= angles) begin
+      outcome        = ANGLE_RANGE;
+      rec.no_history = 1'b1;
+    end else if (history.size() == 0) outcome = ANGLE_FIRST;
+    else begin
+      distance = number - history[0];
+      expected = (frames[history[0]].steer + distance) % angles;
+      outcome  = rec.steer == expected ? ANGLE_IN_SEQUENCE : ANGLE_BREAK;
+    end
+    cover_angle[outcome]++;
+    last_outcome = outcome;
+    if (outcome == ANGLE_BREAK || outcome == ANGLE_RANGE) begin
+      history.delete();
+      add_cause(EV_ANGLE_ERR);
+      angle_from.push_back(req_start);
+    end
+
+    rec.num_refs = 0;
+    for (int k = 0; k < NUM_REFS; k++) rec.refs[k] = -1;
+    foreach (history[i]) begin
+      distance = number - history[i];
+      if (distance <= angles - 1) begin
+        rec.refs[distance-1] = history[i];
+        if (distance > rec.num_refs) rec.num_refs = distance;
+      end
+    end
+    for (int k = 0; k < rec.num_refs; k++) begin
+      if (rec.refs[k] < 0) begin
+        cover_gaps++;
+        last_gap = 1'b1;
+        break;
+      end
+    end
+    for (int k = 0; k < rec.num_refs; k++) begin
+      if (rec.refs[k] >= 0 && slot_failed[rec.refs[k] % NUM_SLOTS] &&
+          slot_writer[rec.refs[k] % NUM_SLOTS] == rec.refs[k]) begin
+        failed_refs++;
+        break;
+      end
+    end
+  endfunction
+
+  // No two frames of one steering index among a frame and its references.
+  function automatic void check_angles_distinct(int number);
+    ctx_t got;
+    int   seen [$];
+    got = ctx_table[sof_ctx];
+    seen.push_back(int'(got.steer));
+    for (int k = 0; k < NUM_REFS; k++) begin
+      int frame;
+      if (!got.ref_avail[k]) continue;
+      frame = number - 1 - k;
+      if (frame < 0) begin
+        fail($sformatf("frame %0d marks a reference at distance %0d, before frame 0", number, k + 1));
+        continue;
+      end
+      foreach (seen[i])
+      if (seen[i] == frames[frame].steer)
+        fail($sformatf("frame %0d references two frames of steering index %0d (distance %0d)",
+                       number, seen[i], k + 1));
+      seen.push_back(frames[frame].steer);
     end
   endfunction
 
@@ -810,6 +950,10 @@ module tb_seq;
       flush = 1'b1;
       cover_flush[FLUSH_EXTRA]++;
     end
+    if (number >= 1 && committed.angles != frames[number-1].cfg.angles) begin
+      flush = 1'b1;
+      cover_flush[FLUSH_ANGLES]++;
+    end
     if (flush) history.delete();
 
     // scene cut of frame number-2
@@ -829,12 +973,21 @@ module tb_seq;
     rec.slot     = slot;
     rec.cfg      = committed;
     rec.layout   = layout_of(committed);
-    rec.num_refs = int'(committed.hist_depth) - 1;
-    if (history.size() < rec.num_refs) rec.num_refs = history.size();
-    for (int k = 0; k < NUM_REFS; k++) rec.refs[k] = k < rec.num_refs ? history[k] : -1;
+    rec.steer    = int'(sof_steer);
+    last_outcome = ANGLE_FIRST;
+    last_gap     = 1'b0;
+    if (angles_of(committed) == 1) begin
+      rec.num_refs = int'(committed.hist_depth) - 1;
+      if (history.size() < rec.num_refs) rec.num_refs = history.size();
+      for (int k = 0; k < NUM_REFS; k++) rec.refs[k] = k < rec.num_refs ? history[k] : -1;
+    end else begin
+      angle_rule(number, rec);
+    end
     rec.grant_cycle = cycle;
     frames.push_back(rec);
     cover_refs[rec.num_refs]++;
+    cover_angles_k[angles_of(committed)]++;
+    angle_cov.sample_grant(angles_of(committed), last_outcome, rec.num_refs, last_gap);
 
     slot_writer[slot]   = number;
     slot_failed[slot]   = 1'b0;
@@ -846,6 +999,7 @@ module tb_seq;
     req_open           = 1'b0;
     grants++;
 
+    if (angles_of(committed) >= 2) check_angles_distinct(number);
     if (sof_ctx != CTX_W'(rec.ctx))
       fail($sformatf("frame %0d granted with context %0d, expected %0d", number, sof_ctx, rec.ctx));
     expected = ctx_expected(number);
@@ -863,9 +1017,11 @@ module tb_seq;
            ));
     if (verbose)
       $display(
-          "cycle %0d grant frame %0d ctx %0d slot %0d refs %0d [%0d %0d %0d %0d] waited %0d (%s)",
+          "cycle %0d grant frame %0d K %0d index %0d ctx %0d slot %0d refs %0d [%0d %0d %0d %0d] waited %0d (%s)",
           cycle,
           number,
+          angles_of(committed),
+          rec.steer,
           rec.ctx,
           slot,
           rec.num_refs,
@@ -1207,6 +1363,23 @@ module tb_seq;
     if (max_open_reads < need_open_reads)
       fail($sformatf("goal not reached: %0d read bursts open on one slot at most", max_open_reads));
     if (grants < need_frames) fail($sformatf("goal not reached: %0d frames granted", grants));
+    for (int a = 0; a < NUM_ANGLE_CASES; a++)
+    if (cover_angle[a] < need_angle[a])
+      fail($sformatf("goal not reached: steering outcome %0d seen %0d times, %0d needed", a,
+                     cover_angle[a], need_angle[a]));
+    for (int k = 1; k <= MAX_ANGLES; k++)
+    if (cover_angles_k[k] < need_angles_k[k])
+      fail($sformatf("goal not reached: %0d frames at K = %0d, %0d needed", cover_angles_k[k], k,
+                     need_angles_k[k]));
+    if (cover_gaps != 0) fail($sformatf("testbench: %0d reference lists with a gap", cover_gaps));
+    if (failed_refs < need_failed_refs)
+      fail($sformatf("goal not reached: %0d frames at K >= 2 referencing a failed slot",
+                     failed_refs));
+    $display("frames by K 1 to 5: %0d %0d %0d %0d %0d, K changes %0d", cover_angles_k[1],
+             cover_angles_k[2], cover_angles_k[3], cover_angles_k[4], cover_angles_k[5],
+             cover_flush[FLUSH_ANGLES]);
+    $display("steering: in sequence %0d first %0d break %0d range %0d, frames referencing a failed slot %0d",
+             cover_angle[0], cover_angle[1], cover_angle[2], cover_angle[3], failed_refs);
 
     $display("cycles %0d, frames %0d, descriptors %0d, commits %0d passed %0d refused, resets %0d",
              cycle, grants, descs_checked, commits_ok, commits_refused, resets);
@@ -1226,7 +1399,7 @@ module tb_seq;
              requester_errors[1], requester_errors[2], requester_errors[3], requester_errors[4],
              requester_errors[5]);
     for (int b = 0; b < NUM_EVENTS; b++)
-    if (!(b inside {EV_CONFIG_ERR, EV_READ_ERR, EV_WRITE_ERR}))
+    if (!(b inside {EV_CONFIG_ERR, EV_READ_ERR, EV_WRITE_ERR, EV_ANGLE_ERR}))
       if (event_driven[b]) $display("event %s driven by the sequencer and checked", event_name(b));
       else $display("event %s not driven by the sequencer", event_name(b));
   endfunction
@@ -1250,6 +1423,14 @@ module tb_seq;
     end
     for (int b = 0; b < NUM_EVENTS; b++) event_driven[b] = 1'b0;
     for (int r = 0; r < NUM_RD; r++) requester_errors[r] = 0;
+    for (int a = 0; a < NUM_ANGLE_CASES; a++) begin
+      need_angle[a]  = 0;
+      cover_angle[a] = 0;
+    end
+    for (int k = 0; k <= MAX_ANGLES; k++) begin
+      need_angles_k[k]  = 0;
+      cover_angles_k[k] = 0;
+    end
     cfg_live = reset_cfg();
     good_cfg = reset_cfg();
     model_reset();
