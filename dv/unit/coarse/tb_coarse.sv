@@ -12,6 +12,7 @@ module tb_coarse;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned MAX_FRAMES = 12;
   localparam int unsigned MAX_DEC_H = MAX_HEIGHT / DEC_FACTOR;
+  localparam int unsigned MAX_BLOCKS_X = MAX_WIDTH / 8;
   localparam int unsigned LB_ROOM = LB_LINES;
 
   // ===========================================================================
@@ -92,11 +93,20 @@ module tb_coarse;
   bit beat_errors = 1'b0;  // errors only on the beats of bad lines
   int unsigned bad_line_pct = 0;
   bit slot_fail = 1'b0;
+  bit frame_gap = 1'b0;  // the source pauses between frames
   bit perf = 1'b0;
   bit debug = 1'b0;
   int fixed_range = 0;
   int fixed_penalty = -1;
   int fixed_block16 = -1;
+  int fixed_depth = 0;  // bits, 0 to draw
+  int fixed_angles = 0;  // K, 0 to draw
+  int fixed_width = 0;
+  int fixed_height = 0;
+  // Decimated columns of the 8x8 support. 4 selects release 1.1's 4x4
+  // support, so the bench runs against a design without the 8x4 support.
+  int support_columns = 8;
+  int level_step = 0;  // reference level shift of the level mode
 
   // one frame
   int unsigned f_width[MAX_FRAMES];
@@ -104,6 +114,11 @@ module tb_coarse;
   bit f_block16[MAX_FRAMES];
   int unsigned f_range[MAX_FRAMES];
   int unsigned f_penalty[MAX_FRAMES];
+  int unsigned f_depth[MAX_FRAMES];  // bits
+  int unsigned f_angles[MAX_FRAMES];
+  int f_shift_x[MAX_FRAMES];  // true motion to the reference, decimated pixels
+  int f_shift_y[MAX_FRAMES];
+  int f_level[MAX_FRAMES];  // reference level less the current level
   bit f_ref[MAX_FRAMES];
   int unsigned f_fail_row[MAX_FRAMES];  // of the frame's own slot, when slot_fail
   int unsigned f_first_line[MAX_FRAMES];  // ring line sequence of its first line
@@ -134,14 +149,42 @@ module tb_coarse;
   // Scenario set-up
   // ===========================================================================
 
+  // sample of the 8-bit texture scale at depth d, with random low bits
+  function automatic logic [PIXEL_W-1:0] scaled(int value, int unsigned depth);
+    int top = (1 << depth) - 1;
+    int low = (depth > 8) ? $urandom_range(0, (1 << (depth - 8)) - 1) : 0;
+    return PIXEL_W'(clampi((value << (depth - 8)) + low, 0, top));
+  endfunction
+
+  function automatic int unsigned draw_depth();
+    case ($urandom_range(0, 3))
+      0:       return 8;
+      1:       return 10;
+      2:       return 12;
+      default: return 16;
+    endcase
+  endfunction
+
+  function automatic depth_e depth_code(int unsigned depth);
+    case (depth)
+      8:       return DEPTH_8;
+      10:      return DEPTH_10;
+      12:      return DEPTH_12;
+      default: return DEPTH_16;
+    endcase
+  endfunction
+
+  function automatic int signed_draw(int low, int high);
+    int magnitude = $urandom_range(low, high);
+    return $urandom_range(0, 1) ? magnitude : -magnitude;
+  endfunction
+
   task automatic plan_frames();
     int unsigned line = 0;
     int unsigned row = 0;
-    int          shift_x;
-    int          shift_y;
     int          dw;
     int          dh;
-    int          noise_scale;
+    int          top;
     int unsigned page = 16;
 
     // every slot gets room for the largest frame of the test
@@ -175,27 +218,46 @@ module tb_coarse;
           f_width[f]  = 192;
           f_height[f] = 320;
         end
+        "narrow": begin
+          f_width[f]  = $urandom_range(0, 1) ? 64 : $urandom_range(65, 80);
+          f_height[f] = $urandom_range(64, 160);
+        end
         default: begin
           f_width[f]  = $urandom_range(64, 300);
           f_height[f] = $urandom_range(64, 160);
         end
       endcase
+      if (fixed_width > 0) f_width[f] = fixed_width;
+      if (fixed_height > 0) f_height[f] = fixed_height;
       if (mode == "perf8" || mode == "perf8_wide") f_block16[f] = 1'b0;
       else if (mode == "perf16" || mode == "perf16_wide") f_block16[f] = 1'b1;
       else if (fixed_block16 >= 0) f_block16[f] = fixed_block16[0];
       else if (f > 0 && $urandom_range(0, 3) != 0) f_block16[f] = f_block16[f-1];
       else f_block16[f] = 1'($urandom_range(0, 1));
 
-      // a reference needs the same size and block as the frame before
+      // Designed frames keep the penalty at the scale they were made for.
+      if (mode == "surface") f_depth[f] = 8;
+      else if (mode == "full") f_depth[f] = 16;
+      else if (fixed_depth > 0) f_depth[f] = fixed_depth;
+      else f_depth[f] = draw_depth();
+      if (fixed_angles > 0) f_angles[f] = fixed_angles;
+      else if (mode == "surface") f_angles[f] = 1;
+      else f_angles[f] = $urandom_range(0, 1) ? 1 : $urandom_range(2, MAX_ANGLES);
+
+      // a reference needs the size, block, depth and K of the frame before
       f_ref[f] = (f > 0) && (mode != "noref" || $urandom_range(0, 1) == 1);
       if (f_ref[f]) begin
         f_width[f]   = f_width[f-1];
         f_height[f]  = f_height[f-1];
         f_block16[f] = f_block16[f-1];
+        f_depth[f]   = f_depth[f-1];
+        f_angles[f]  = f_angles[f-1];
       end
       f_range[f] = perf ? 16 : $urandom_range(4, 16);
-      f_penalty[f] = (mode == "penalty") ?
+      if (mode == "newframe" || mode == "level") f_range[f] = $urandom_range(8, 16);
+      f_penalty[f] = (mode == "penalty" || mode == "lost") ?
           $urandom_range(0, 255) : ($urandom_range(0, 2) == 0) ? $urandom_range(0, 40) : 0;
+      if (mode == "newframe" || mode == "lost") f_penalty[f] = $urandom_range(20, 255);
       if (fixed_range > 0) f_range[f] = fixed_range;
       if (fixed_penalty >= 0) f_penalty[f] = fixed_penalty;
       f_fail_row[f] = $urandom_range(0, blocks_of(f_height[f], f_block16[f]) - 1);
@@ -206,7 +268,9 @@ module tb_coarse;
       f_cfg[f].block16 = f_block16[f];
       f_cfg[f].search_range = RANGE_W'(f_range[f]);
       f_cfg[f].penalty = 8'(f_penalty[f]);
-      f_cfg[f].depth = DEPTH_16;
+      f_cfg[f].depth = depth_code(f_depth[f]);
+      f_cfg[f].angles = ANGLES_W'(f_angles[f]);
+      f_cfg[f].hist_depth = 3'd2;
       for (int s = 0; s < NUM_SLOTS; s++) f_cfg[f].slot_base[s] = slot_base[s];
       f_geom[f] = geom_of(f_cfg[f]);
 
@@ -215,38 +279,65 @@ module tb_coarse;
       line += blocks_of(f_height[f], f_block16[f]) * (f_block16[f] ? 16 : 8);
       row += blocks_of(f_height[f], f_block16[f]);
 
-      // images: a shifted copy of the previous one with noise, or fresh texture
+      // motion and level change to the reference
       dw = int'(f_geom[f].dec_width);
       dh = int'(f_geom[f].dec_height);
+      top = (1 << f_depth[f]) - 1;
       dec_image[f] = new[dh];
-      shift_x = $urandom_range(0, 6) - 3;
-      shift_y = $urandom_range(0, 6) - 3;
-      noise_scale = (mode == "flat") ? 0 : 1;
+      f_shift_x[f] = $urandom_range(0, 6) - 3;
+      f_shift_y[f] = $urandom_range(0, 6) - 3;
+      f_level[f] = 0;
+      if (mode == "newframe") begin
+        f_shift_x[f] = signed_draw(1, (f_range[f] + 3) / 4);
+        f_shift_y[f] = signed_draw(1, (f_range[f] + 3) / 4);
+      end
+      if (mode == "level") begin
+        f_shift_x[f] = $urandom_range(0, 4) - 2;
+        f_shift_y[f] = $urandom_range(0, 4) - 2;
+        f_level[f] = ((f % 2) ? level_step : -level_step) << (f_depth[f] - 8);
+      end
       if (mode == "surface") begin
         design_frame(f, dw, dh);
         continue;
       end
+
+      // images: a shifted copy of the previous one with noise, or fresh texture
       for (int y = 0; y < dh; y++) begin
         dec_image[f][y] = new[dw];
         for (int x = 0; x < dw; x++) begin
-          if (f_ref[f] && $urandom_range(0, 7) != 0) begin
-            dec_image[f][y][x] = dec_image[f-1][clampi(y+shift_y, 0, dh-1)][
-                clampi(x+shift_x, 0, dw-1)] + 16'($urandom_range(0, 3));
+          int texture = (x * 37 + y * 91) % 256;
+          if (f_ref[f] && (mode == "level" || $urandom_range(0, 7) != 0)) begin
+            dec_image[f][y][x] = PIXEL_W'(clampi(
+                int'(dec_image[f-1][clampi(y+f_shift_y[f], 0, dh-1)][
+                    clampi(x+f_shift_x[f], 0, dw-1)]) - f_level[f] +
+                ($urandom_range(0, 3) << (f_depth[f] - 8)), 0, top));
           end else if (mode == "flat") begin
-            dec_image[f][y][x] = 16'(1000 + $urandom_range(0, 1));
+            dec_image[f][y][x] = scaled(125 + $urandom_range(0, 1), f_depth[f]);
           end else if (mode == "full") begin
             dec_image[f][y][x] = 16'($urandom_range(0, 65535));
+          end else if (mode == "level") begin
+            dec_image[f][y][x] = scaled(64 + texture / 4 + $urandom_range(0, 63), f_depth[f]);
           end else begin
-            dec_image[f][y][x] =
-                16'((x * 37 + y * 91) % 512 + $urandom_range(0, 255) * noise_scale);
+            dec_image[f][y][x] = scaled(texture / 2 + $urandom_range(0, 127), f_depth[f]);
           end
         end
         f_bad_line[f][y] = ($urandom_range(0, 99) < bad_line_pct);
       end
+
+      // The first block row of every frame is flat, so its vectors follow
+      // the prediction alone.
+      if (mode == "newframe") begin
+        for (int y = 0; y < (f_block16[f] ? 4 : 2) && y < dh; y++) begin
+          for (int x = 0; x < dw; x++) dec_image[f][y][x] = scaled(128, f_depth[f]);
+        end
+      end
+
       // one bad line a frame, often the first, where each burst is one line
       if (mode == "sparse") begin
         f_bad_line[f][($urandom_range(0, 1)==0)?0 : $urandom_range(1, dh-1)] = 1'b1;
       end
+      // one bad line below the first rows, so later rows see lost blocks above
+      if (mode == "lost") f_bad_line[f][$urandom_range(4, dh-9)] = 1'b1;
       for (int y = dh; y < MAX_DEC_H; y++) f_bad_line[f][y] = 1'b0;
     end
   endtask
@@ -256,16 +347,18 @@ module tb_coarse;
   // ===========================================================================
 
   // Against a current frame of constant level, a reference of that level
-  // plus g(x) + h(y) gives the plain SAD 4 x (G(cx) + H(cy)), where G and H
-  // are sums of g and h over the four support samples. Designs are placed
-  // 12 decimated samples apart, so none shares a sample with another.
+  // plus g(x) + h(y) gives the plain SAD 4 x G(cx) + columns x H(cy), where
+  // G and H are sums of g and h over the support's columns and its four
+  // rows. Designs on G are scaled by columns / 4, so the margins of every
+  // design against the penalty stay those of the 4x4 support. Designs are
+  // placed far enough apart that none shares a sample with another.
+  // Designed frames run at depth 8 with samples above 8 bits, which the
+  // coarse unit takes as they come.
   localparam int unsigned LEVEL = 1000;
-  localparam int unsigned DESIGN_PITCH = 12;
   localparam int unsigned DESIGN_KINDS = 16;
 
   int unsigned design_count = 0;
-  // Each axis takes the kinds in turn, so that every kind falls on H, where
-  // block column 0 has a left vector of zero.
+  // each axis takes the kinds in turn
   int unsigned axis_designs[2] = '{0, 0};
 
   // Profile of the sums over the candidates -C to C, with the winner
@@ -323,6 +416,14 @@ module tb_coarse;
         w = -c;
         b = 400;
       end
+      12: begin
+        // Kind 8 mirrored. A winner above one neighbour holds only where the
+        // prediction lies on the side away from that neighbour, so the two
+        // kinds together reach the case whatever the prediction.
+        w = (c > 1) ? -int'($urandom_range(0, c - 1)) : 0;
+        a = (penalty >= 8) ? -longint'(penalty / 8) : 0;
+        b = 900;
+      end
       11: begin  // offset 2 toward the nearer end of the range
         w = (c > 1) ? (c - 1) * ($urandom_range(0, 1) ? 1 : -1) : 0;
         a = (w >= 0) ? 710 : 100;
@@ -332,7 +433,7 @@ module tb_coarse;
     endcase
     slope = 1000;
     for (int t = -c; t <= c; t++) begin
-      if (kind >= 12) profile[t+c] = 60 * $urandom_range(0, 7);
+      if (kind >= 13) profile[t+c] = 60 * $urandom_range(0, 7);
       else if (t == w) profile[t+c] = 0;
       else if (t == w - 1) profile[t+c] = a;
       else if (t == w + 1) profile[t+c] = b;
@@ -340,27 +441,32 @@ module tb_coarse;
     end
   endfunction
 
-  // Samples s0 - C to s0 + 3 + C whose sliding sums of four give the profile
-  function automatic void design_line(int kind, int c, int penalty, ref int line[]);
+  // Samples s0 - C to s0 + span - 1 + C whose sliding sums of span give the
+  // profile times scale
+  function automatic void design_line(int kind, int c, int penalty, int span, int scale,
+                                      ref int line[]);
     longint profile[];
     longint value  [];
     longint lowest = 0;
     profile = new[2 * c + 1];
-    value   = new[2 * c + 4];
+    value   = new[2 * c + span];
     design_profile(kind, c, penalty, profile);
-    for (int t = 0; t < 4; t++) value[t] = 0;
-    for (int t = 0; t < 2 * c; t++) value[t+4] = value[t] + profile[t+1] - profile[t];
+    foreach (profile[t]) profile[t] *= scale;
+    for (int t = 0; t < span; t++) value[t] = 0;
+    for (int t = 0; t < 2 * c; t++) value[t+span] = value[t] + profile[t+1] - profile[t];
     foreach (value[t]) if (value[t] < lowest) lowest = value[t];
-    line = new[2 * c + 4];
+    line = new[2 * c + span];
     foreach (value[t]) line[t] = int'(value[t] - lowest);
   endfunction
 
-  // Even frames carry designs, on H for block column 0 (left vector zero)
-  // and on G in alternate designed frames. Odd frames are flat current
-  // frames.
+  // Even frames carry designs on H, or on G in alternate designed frames.
+  // Odd frames are flat current frames.
   task automatic design_frame(int f, int dw, int dh);
     int c = (int'(f_range[f]) + 3) / 4;
-    int first = f_block16[f] ? 4 : 5;  // first support sample of a designed column
+    int columns = f_block16[f] ? 4 : support_columns;
+    // first support column of a whole block, and a pitch of whole blocks
+    int first = f_block16[f] ? 4 : 5;
+    int pitch = (columns == 4) ? 12 : 16;
     int g[];
     int h[];
     int line[];
@@ -372,8 +478,10 @@ module tb_coarse;
     foreach (h[y]) h[y] = 0;
     if (f % 2 == 0) begin
       // rows 4 + 12m start a support at both block sizes (by = 1 + 3m or 3 + 6m)
-      for (int s0 = on_x ? first : 4; s0 + 3 + c < (on_x ? dw : dh); s0 += DESIGN_PITCH) begin
-        design_line(axis_designs[on_x] % DESIGN_KINDS, c, int'(f_penalty[f]), line);
+      for (int s0 = on_x ? first : 4; s0 + (on_x ? columns : 4) - 1 + c < (on_x ? dw : dh);
+           s0 += (on_x ? pitch : 12)) begin
+        design_line(axis_designs[on_x] % DESIGN_KINDS, c, int'(f_penalty[f]),
+                    on_x ? columns : 4, on_x ? columns / 4 : 1, line);
         axis_designs[on_x]++;
         foreach (line[t]) begin
           if (on_x) g[s0-c+t] = line[t];
@@ -487,17 +595,26 @@ module tb_coarse;
         g = f_first_row[f] + r;
         line = f_first_line[f] + r * b;
         row_first_line[g] = line;
-        // the line buffer holds 48 lines from the oldest row still in use
-        while (rows_out < g && (line + b - row_first_line[rows_out] > LB_ROOM)) begin
-          @(posedge clk);
+        // The context is written at the start of frame, before any line. A
+        // source that pauses between frames starts the next one only after
+        // every earlier block has left.
+        if (r == 0 && frame_gap) begin
+          while (rows_out < g) @(posedge clk);
+          repeat ($urandom_range(1, 200)) @(posedge clk);
         end
         if (r == 0) open_frame(f);
         for (int j = 0; j < b / 4; j++) begin
           int yd;
           int stride;
+          int unsigned last_line;
           yd = r * b / 4 + j;
           stride = int'(f_geom[f].dec_stride);
           if (yd >= int'(f_geom[f].dec_height)) break;
+          // Ring line n is written only while n - released < 48. The lines
+          // of a row are taken as released once its last block has left
+          // this unit, the earliest the emitter and the write-out could.
+          last_line = f_first_line[f] + ((4 * yd + 3 < f_height[f]) ? 4 * yd + 3 : f_height[f] - 1);
+          while (rows_out < g && last_line - row_first_line[rows_out] >= LB_ROOM) @(posedge clk);
           for (int beat = 0; beat < stride; beat++) begin
             @(negedge clk);
             dec_valid      = 1'b1;
@@ -543,8 +660,9 @@ module tb_coarse;
       for (int by = 0; by < bys; by++) begin
         int unsigned g;
         g = f_first_row[f] + by;
-        // the row is in the line buffer once its first lines have been tapped
-        while (rows_tapped + 1 < g + 1) @(posedge clk);
+        // The row is in the line buffer once its first lines have been
+        // tapped, and its descriptors never come before the frame's context.
+        while (rows_tapped + 1 < g + 1 || open_frame_count <= f) @(posedge clk);
         for (int bx = 0; bx < bxs; bx++) begin
           desc_t d;
           d            = '0;
@@ -792,19 +910,23 @@ module tb_coarse;
 
   // best (cx, cy) of one block, its fine-search centre, and whether its
   // window holds a failed line
-  task automatic search_block(int f, int bx, int by, int lx, int ly, output int best_x,
+  task automatic search_block(int f, int bx, int by, int px, int py, output int best_x,
                               output int best_y, output int centre_x, output int centre_y,
-                              output bit window_bad);
+                              output bit window_bad, output longint win_offset);
     int     c;
     int     dw;
     int     dh;
-    int     xs        [4];
+    int     columns;
+    int     count;
+    int     xs        [8];
     int     ys        [4];
+    longint pen;
     longint best_cost;
     int     best_size;
     int     b;
     int     offset_x;
     int     offset_y;
+    longint current_sum;
     longint plain     [-int'(MAX_COARSE):int'(MAX_COARSE)][-int'(MAX_COARSE):int'(MAX_COARSE)];
     c = (f_range[f] + 3) / 4;
     dw = int'(f_geom[f].dec_width);
@@ -812,30 +934,54 @@ module tb_coarse;
     best_cost = -1;
     best_size = 0;
     b = f_block16[f] ? 16 : 8;
+
+    // support, and the penalty per unit of distance from the prediction
+    columns = f_block16[f] ? 4 : support_columns;
+    count = 4 * columns;
+    for (int k = 0; k < columns; k++) begin
+      xs[k] = clampi(f_block16[f] ? 4 * bx + k : 2 * bx - (columns / 2 - 1) + k, 0, dw - 1);
+    end
     for (int k = 0; k < 4; k++) begin
-      xs[k] = clampi(f_block16[f] ? 4 * bx + k : 2 * bx - 1 + k, 0, dw - 1);
       ys[k] = clampi(f_block16[f] ? 4 * by + k : 2 * by - 2 + k, 0, dh - 1);
     end
+    pen = (longint'(f_penalty[f]) << (f_depth[f] - 8)) * count / 16;
+    current_sum = 0;
+    for (int j = 0; j < 4; j++) begin
+      for (int i = 0; i < columns; i++) current_sum += sample(f, xs[i], ys[j]);
+    end
+
     for (int cy = -c; cy <= c; cy++) begin
       for (int cx = -c; cx <= c; cx++) begin
         longint sad;
         longint cost;
+        longint reference_sum;
+        longint offset;
         int     size;
         sad  = 0;
         size = absi(cx) + absi(cy);
+
+        // level offset of the two supports, zero without compounding
+        reference_sum = 0;
         for (int j = 0; j < 4; j++) begin
-          for (int i = 0; i < 4; i++) begin
-            sad +=
-                absi(int'(sample (f, xs[i], ys[j])) - int'(sample (f - 1, xs[i] + cx, ys[j] + cy)));
+          for (int i = 0; i < columns; i++) reference_sum += sample(f - 1, xs[i] + cx, ys[j] + cy);
+        end
+        offset = 0;
+        if (f_angles[f] >= 2) offset = (reference_sum - current_sum + count / 2) >>> $clog2(count);
+
+        for (int j = 0; j < 4; j++) begin
+          for (int i = 0; i < columns; i++) begin
+            sad += absi(int'(sample(f - 1, xs[i] + cx, ys[j] + cy)) -
+                        int'(sample(f, xs[i], ys[j])) - int'(offset));
           end
         end
         plain[cy][cx] = sad;
-        cost = sad + f_penalty[f] * (absi(cx - lx) + absi(cy - ly));
+        cost = sad + pen * (absi(cx - px) + absi(cy - py));
         if (best_cost < 0 || cost < best_cost || (cost == best_cost && size < best_size)) begin
           best_cost = cost;
           best_size = size;
           best_x    = cx;
           best_y    = cy;
+          win_offset = offset;
         end
       end
     end
@@ -905,12 +1051,139 @@ module tb_coarse;
   int unsigned lost_blocks = 0;
   int unsigned nonzero_vectors = 0;
   int unsigned moved_centres = 0;
-  int          left_x = 0;
-  int          left_y = 0;
+  int unsigned true_vectors = 0;
   bit          sticky = 1'b0;
   int unsigned frame_first_out     [MAX_FRAMES];
   int unsigned frame_last_out      [MAX_FRAMES];
   int unsigned frame_blocks        [MAX_FRAMES];
+
+  // ===========================================================================
+  // Coarse prediction
+  // ===========================================================================
+
+  // Coarse vectors of the row above and of the current row, as the model
+  // decided them. A lost block is held as (0, 0).
+  int above_x[MAX_BLOCKS_X];
+  int above_y[MAX_BLOCKS_X];
+  bit above_lost[MAX_BLOCKS_X];
+  int row_x[MAX_BLOCKS_X];
+  int row_y[MAX_BLOCKS_X];
+  bit row_lost[MAX_BLOCKS_X];
+  bit last_row_moved[MAX_FRAMES];  // some block of the frame's last row moved
+
+  function automatic int median3(int a, int b, int c);
+    if (a > b) return (b > c) ? b : (a > c) ? c : a;
+    return (a > c) ? a : (b > c) ? c : b;
+  endfunction
+
+  // Left, above and above-right in later rows, the left neighbour alone in
+  // the first row. Neighbours past the left or right edge are the block above.
+  task automatic predict(int bx, int by, int bxs, output int px, output int py,
+                         output bit lost_neighbour);
+    int left_x;
+    int left_y;
+    int right_x;
+    int right_y;
+    bit left_lost;
+    bit right_lost;
+    lost_neighbour = 1'b0;
+    if (by == 0) begin
+      px = (bx == 0) ? 0 : row_x[bx-1];
+      py = (bx == 0) ? 0 : row_y[bx-1];
+      lost_neighbour = (bx != 0) && row_lost[bx-1];
+      return;
+    end
+    left_x     = (bx == 0) ? above_x[0] : row_x[bx-1];
+    left_y     = (bx == 0) ? above_y[0] : row_y[bx-1];
+    left_lost  = (bx == 0) ? above_lost[0] : row_lost[bx-1];
+    right_x    = (bx == bxs - 1) ? above_x[bx] : above_x[bx+1];
+    right_y    = (bx == bxs - 1) ? above_y[bx] : above_y[bx+1];
+    right_lost = (bx == bxs - 1) ? above_lost[bx] : above_lost[bx+1];
+    px = median3(left_x, above_x[bx], right_x);
+    py = median3(left_y, above_y[bx], right_y);
+    lost_neighbour = left_lost || above_lost[bx] || right_lost;
+  endtask
+
+  // ===========================================================================
+  // Coverage
+  // ===========================================================================
+
+  // place: 0 first row and column, 1 first row, 2 first column, 3 last
+  // column, 4 interior; offset: sign of the winner's level offset at K >= 2
+  class Coverage;
+    int place;
+    bit block16;
+    bit lost_neighbour;
+    bit own_lost;
+    bit previous_moved;
+    int penalty;
+    int depth;
+    int angles;
+    int offset;
+
+    covergroup cg_prediction;
+      cp_place: coverpoint place {
+        bins first_row_first_column = {0}; bins first_row = {1}; bins first_column = {2};
+        bins last_column = {3}; bins interior = {4};
+      }
+      cp_block16: coverpoint block16 {bins b8 = {0}; bins b16 = {1};}
+      cp_lost_neighbour: coverpoint lost_neighbour {bins none = {0}; bins lost = {1};}
+      cp_own_lost: coverpoint own_lost {bins kept = {0}; bins lost = {1};}
+      x_place_block: cross cp_place, cp_block16;
+    endgroup
+
+    // first row of a frame behind a frame whose last row moved
+    covergroup cg_new_frame;
+      cp_previous_moved: coverpoint previous_moved {bins still = {0}; bins moved = {1};}
+      cp_block16: coverpoint block16 {bins b8 = {0}; bins b16 = {1};}
+      x_moved_block: cross cp_previous_moved, cp_block16;
+    endgroup
+
+    covergroup cg_cost;
+      cp_penalty: coverpoint penalty {bins zero = {0}; bins between = {[1 : 254]}; bins full = {255};}
+      cp_depth: coverpoint depth {bins d8 = {8}; bins d10 = {10}; bins d12 = {12}; bins d16 = {16};}
+      cp_angles: coverpoint angles {
+        bins k1 = {1}; bins k2 = {2}; bins k3 = {3}; bins k4 = {4}; bins k5 = {5};
+      }
+      cp_block16: coverpoint block16 {bins b8 = {0}; bins b16 = {1};}
+      x_penalty_depth: cross cp_penalty, cp_depth;
+      x_angles_block: cross cp_angles, cp_block16;
+    endgroup
+
+    covergroup cg_level;
+      cp_offset: coverpoint offset {bins negative = {-1}; bins zero = {0}; bins positive = {1};}
+      cp_block16: coverpoint block16 {bins b8 = {0}; bins b16 = {1};}
+      x_offset_block: cross cp_offset, cp_block16;
+    endgroup
+
+    function new();
+      cg_prediction = new();
+      cg_new_frame  = new();
+      cg_cost       = new();
+      cg_level      = new();
+    endfunction
+  endclass
+
+  Coverage cov = new();
+
+  task automatic sample_block(int f, int bx, int by, int bxs, bit lost_neighbour, bit own_lost,
+                              longint offset);
+    cov.place = (by == 0) ? ((bx == 0) ? 0 : 1) : (bx == 0) ? 2 : (bx == bxs - 1) ? 3 : 4;
+    cov.block16 = f_block16[f];
+    cov.lost_neighbour = lost_neighbour;
+    cov.own_lost = own_lost;
+    cov.penalty = int'(f_penalty[f]);
+    cov.depth = int'(f_depth[f]);
+    cov.angles = int'(f_angles[f]);
+    cov.offset = (offset < 0) ? -1 : (offset > 0) ? 1 : 0;
+    cov.cg_prediction.sample();
+    if (bx == 0 && by == 0) cov.cg_cost.sample();
+    if (f_angles[f] >= 2 && !own_lost) cov.cg_level.sample();
+    if (by == 0 && f > 0 && f_ref[f - 1]) begin
+      cov.previous_moved = last_row_moved[f-1];
+      cov.cg_new_frame.sample();
+    end
+  endtask
 
   // The block's post must have been taken before the block leaves, and
   // posts are taken in block order. Its window is centred on the block's
@@ -957,6 +1230,12 @@ module tb_coarse;
       int         centre_x;
       int         centre_y;
       bit         window_bad;
+      longint     win_offset;
+      int         bxs;
+      int         bys;
+      int         px;
+      int         py;
+      bit         lost_neighbour;
       if (sent_q.size() == 0) begin
         $display("ERROR descriptor out with none in");
         errors++;
@@ -972,9 +1251,12 @@ module tb_coarse;
         end
         frame_last_out[f] = cycle;
         frame_blocks[f]++;
-        if (bx == 0) begin
-          left_x = 0;
-          left_y = 0;
+        bxs = int'(f_geom[f].blocks_x);
+        bys = int'(f_geom[f].blocks_y);
+        if (bx == 0 && by > 0) begin
+          above_x    = row_x;
+          above_y    = row_y;
+          above_lost = row_lost;
         end
         want.coarse      = '0;
         want.centre      = '0;
@@ -983,12 +1265,17 @@ module tb_coarse;
         want.posted      = '0;
         want.handle      = '0;
         if (f_ref[f]) begin
-          search_block(f, bx, by, left_x, left_y, best_x, best_y, centre_x, centre_y,
-                       window_bad);
+          predict(bx, by, bxs, px, py, lost_neighbour);
+          search_block(f, bx, by, px, py, best_x, best_y, centre_x, centre_y, window_bad,
+                       win_offset);
           sticky |= window_bad;
           ref_blocks++;
-          left_x = $signed(out_desc.coarse.x);
-          left_y = $signed(out_desc.coarse.y);
+          row_x[bx]    = window_bad ? 0 : best_x;
+          row_y[bx]    = window_bad ? 0 : best_y;
+          row_lost[bx] = window_bad;
+          if (by == bys - 1 && (row_x[bx] != 0 || row_y[bx] != 0)) last_row_moved[f] = 1'b1;
+          if (!window_bad && best_x == f_shift_x[f] && best_y == f_shift_y[f]) true_vectors++;
+          sample_block(f, bx, by, bxs, lost_neighbour, window_bad, win_offset);
           // the coarse vector may depend on failed data only when the
           // block's own band lines failed
           if (!window_bad) begin
@@ -1069,12 +1356,21 @@ module tb_coarse;
 
   initial begin
     int unsigned total_blocks = 0;
+    real         rate_sum = 0.0;
+    int unsigned rate_frames = 0;
+    int          rate_block = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     debug = $test$plusargs("debug");
+    frame_gap = $test$plusargs("frame_gap");
     void'($value$plusargs("range=%d", fixed_range));
     void'($value$plusargs("penalty=%d", fixed_penalty));
     void'($value$plusargs("block16=%d", fixed_block16));
+    void'($value$plusargs("depth=%d", fixed_depth));
+    void'($value$plusargs("angles=%d", fixed_angles));
+    void'($value$plusargs("width=%d", fixed_width));
+    void'($value$plusargs("height=%d", fixed_height));
+    void'($value$plusargs("columns=%d", support_columns));
     void'($urandom(seed));
     frames = 6;
     watchdog_cycles = 4_000_000;
@@ -1099,6 +1395,7 @@ module tb_coarse;
         beat_errors = 1'b1;
       end
       "wide", "full": frames = 3;
+      "level":        level_step = 40;
       "surface":      frames = MAX_FRAMES;
       "perf8", "perf16", "perf8_wide", "perf16_wide": begin
         frames       = 3;
@@ -1158,12 +1455,19 @@ module tb_coarse;
              design_count);
     for (int k = 0; k < CASES; k++) $display("RESULT axis case %-30s %0d", case_name[k], case_count[k]);
     if (mode == "surface") check_cases();
+    if (mode == "level") begin
+      $display("RESULT K %0d: %0d of %0d blocks with a reference at the true vector", f_angles[1],
+               true_vectors, ref_blocks - lost_blocks);
+    end
     for (int f = 1; f < frames; f++) begin
       if (f_ref[f] && frame_blocks[f] > 1) begin
         real rate;
         int  b;
         b    = f_block16[f] ? 16 : 8;
         rate = real'(frame_last_out[f] - frame_first_out[f]) / real'(frame_blocks[f] - 1);
+        rate_sum += rate;
+        rate_frames++;
+        rate_block = b;
         $write("RESULT frame %0d %0dx%0d B=%0d R=%0d: %0d blocks, ", f, f_width[f], f_height[f], b,
                f_range[f], frame_blocks[f]);
         $display("%0.1f cycles per block, first block out %0d cycles after it came in", rate,
@@ -1175,6 +1479,10 @@ module tb_coarse;
         end
       end
     end
+    if (perf && rate_frames > 0) begin
+      $display("RESULT cycles per block at B=%0d: %0.1f over %0d frames, limit 0.9 x B x B = %0.1f",
+               rate_block, rate_sum / rate_frames, rate_frames, 0.9 * rate_block * rate_block);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED, %0d errors", errors);
     $finish;
@@ -1182,7 +1490,8 @@ module tb_coarse;
 
   always @(posedge clk) begin
     if (cycle == watchdog_cycles) begin
-      $display("ERROR watchdog at cycle %0d", cycle);
+      $display("ERROR watchdog at cycle %0d: %0d blocks out, %0d rows out, %0d rows tapped, %0d frames open, %0d read requests, %0d descriptors in",
+               cycle, out_count, rows_out, rows_tapped, open_frame_count, read_requests, sent_q.size());
       $display("TEST FAILED");
       $finish;
     end
