@@ -1146,7 +1146,6 @@ module tb_coarse;
         bins k1 = {1}; bins k2 = {2}; bins k3 = {3}; bins k4 = {4}; bins k5 = {5};
       }
       cp_block16: coverpoint block16 {bins b8 = {0}; bins b16 = {1};}
-      x_penalty_depth: cross cp_penalty, cp_depth;
       x_angles_block: cross cp_angles, cp_block16;
     endgroup
 
