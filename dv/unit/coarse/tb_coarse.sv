@@ -130,6 +130,8 @@ module tb_coarse;
   // decimated frames, [frame][line][sample]
   logic [PIXEL_W-1:0] dec_image[MAX_FRAMES][][];
 
+  int unsigned next_handle = 0;  // of the stand-in cache's ring
+
   // slot bases, in pages
   logic [PAGE_W-1:0] slot_base[NUM_SLOTS];
 
@@ -1021,7 +1023,6 @@ module tb_coarse;
   } taken_post_t;
 
   taken_post_t taken_q[$];
-  int unsigned next_handle = 0;
   int unsigned posts_taken = 0;
   bit          post_waiting = 1'b0;
   cache_post_t post_held;
@@ -1354,10 +1355,14 @@ module tb_coarse;
   // ===========================================================================
 
   initial begin
-    int unsigned total_blocks = 0;
-    real         rate_sum = 0.0;
-    int unsigned rate_frames = 0;
-    int          rate_block = 0;
+    int unsigned total_blocks;
+    real         rate_sum;
+    int unsigned rate_frames;
+    int          rate_block;
+    total_blocks = 0;
+    rate_sum = 0.0;
+    rate_frames = 0;
+    rate_block = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     debug = $test$plusargs("debug");
