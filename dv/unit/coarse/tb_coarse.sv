@@ -418,6 +418,11 @@ module tb_coarse;
         w = -c;
         b = 400;
       end
+      11: begin  // offset 2 toward the nearer end of the range
+        w = (c > 1) ? (c - 1) * ($urandom_range(0, 1) ? 1 : -1) : 0;
+        a = (w >= 0) ? 710 : 100;
+        b = (w >= 0) ? 100 : 710;
+      end
       12: begin
         // Kind 8 mirrored. A winner above one neighbour holds only where the
         // prediction lies on the side away from that neighbour, so the two
@@ -425,11 +430,6 @@ module tb_coarse;
         w = (c > 1) ? -int'($urandom_range(0, c - 1)) : 0;
         a = (penalty >= 8) ? -longint'(penalty / 8) : 0;
         b = 900;
-      end
-      11: begin  // offset 2 toward the nearer end of the range
-        w = (c > 1) ? (c - 1) * ($urandom_range(0, 1) ? 1 : -1) : 0;
-        a = (w >= 0) ? 710 : 100;
-        b = (w >= 0) ? 100 : 710;
       end
       default: ;
     endcase
