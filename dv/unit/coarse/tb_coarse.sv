@@ -181,6 +181,74 @@ module tb_coarse;
     return $urandom_range(0, 1) ? magnitude : -magnitude;
   endfunction
 
+  // Every block or area of blocks moves on its own, and about half of the
+  // blocks of the first and last columns sit in flat holes of both frames,
+  // where every candidate has the same SAD and the winner is the
+  // prediction. Neighbouring vectors differ, so the edge rules of the
+  // prediction decide the winners of the holes.
+  task automatic carve_mosaic(int f, int dw, int dh);
+    int                 c = (int'(f_range[f]) + 3) / 4;
+    int                 bxs = blocks_of(f_width[f], f_block16[f]);
+    int                 bys = blocks_of(f_height[f], f_block16[f]);
+    // At 8x8 the motion takes areas of 4 x 2 blocks, so most 8x4 supports
+    // lie in one area.
+    int                 area_x = f_block16[f] ? 4 : 8;
+    int                 area_y = 4;
+    int                 columns = f_block16[f] ? 4 : support_columns;
+    int                 top = (1 << f_depth[f]) - 1;
+    logic [PIXEL_W-1:0] level = PIXEL_W'(128 << (f_depth[f] - 8));
+    bit                 hole[][];
+
+    hole = new[bys];
+    foreach (hole[by]) begin
+      hole[by] = new[bxs];
+      foreach (hole[by][bx]) hole[by][bx] = (bx == 0 || bx == bxs - 1) && ($urandom_range(0, 1) == 0);
+    end
+
+    // holes of the reference, wide enough for every candidate
+    for (int by = 0; by < bys; by++) begin
+      for (int bx = 0; bx < bxs; bx++) begin
+        int x0 = f_block16[f] ? 4 * bx : 2 * bx - (columns / 2 - 1);
+        int y0 = f_block16[f] ? 4 * by : 2 * by - 2;
+        if (!hole[by][bx]) continue;
+        for (int y = clampi(y0 - c, 0, dh - 1); y <= clampi(y0 + 3 + c, 0, dh - 1); y++) begin
+          for (int x = clampi(x0 - c, 0, dw - 1); x <= clampi(x0 + columns - 1 + c, 0, dw - 1); x++) begin
+            dec_image[f-1][y][x] = level;
+          end
+        end
+      end
+    end
+
+    // motion by areas
+    for (int ay = 0; ay * area_y < dh; ay++) begin
+      for (int ax = 0; ax * area_x < dw; ax++) begin
+        int shift_x = $urandom_range(0, 2 * c) - c;
+        int shift_y = $urandom_range(0, 2 * c) - c;
+        for (int y = ay * area_y; y < (ay + 1) * area_y && y < dh; y++) begin
+          for (int x = ax * area_x; x < (ax + 1) * area_x && x < dw; x++) begin
+            dec_image[f][y][x] = PIXEL_W'(clampi(
+                int'(dec_image[f-1][clampi(y+shift_y, 0, dh-1)][clampi(x+shift_x, 0, dw-1)]) +
+                ($urandom_range(0, 3) << (f_depth[f] - 8)), 0, top));
+          end
+        end
+      end
+    end
+
+    // supports of the holes in the current frame
+    for (int by = 0; by < bys; by++) begin
+      for (int bx = 0; bx < bxs; bx++) begin
+        int x0 = f_block16[f] ? 4 * bx : 2 * bx - (columns / 2 - 1);
+        int y0 = f_block16[f] ? 4 * by : 2 * by - 2;
+        if (!hole[by][bx]) continue;
+        for (int y = clampi(y0, 0, dh - 1); y <= clampi(y0 + 3, 0, dh - 1); y++) begin
+          for (int x = clampi(x0, 0, dw - 1); x <= clampi(x0 + columns - 1, 0, dw - 1); x++) begin
+            dec_image[f][y][x] = level;
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic plan_frames();
     int unsigned line = 0;
     int unsigned row = 0;
@@ -260,6 +328,7 @@ module tb_coarse;
       f_penalty[f] = (mode == "penalty" || mode == "lost") ?
           $urandom_range(0, 255) : ($urandom_range(0, 2) == 0) ? $urandom_range(0, 40) : 0;
       if (mode == "newframe" || mode == "lost") f_penalty[f] = $urandom_range(20, 255);
+      if (mode == "narrow" || mode == "mosaic") f_penalty[f] = $urandom_range(5, 60);
       if (fixed_range > 0) f_range[f] = fixed_range;
       if (fixed_penalty >= 0) f_penalty[f] = fixed_penalty;
       f_fail_row[f] = $urandom_range(0, blocks_of(f_height[f], f_block16[f]) - 1);
@@ -325,6 +394,8 @@ module tb_coarse;
         end
         f_bad_line[f][y] = ($urandom_range(0, 99) < bad_line_pct);
       end
+
+      if ((mode == "narrow" || mode == "mosaic") && f_ref[f]) carve_mosaic(f, dw, dh);
 
       // The first block row of every frame is flat, so its vectors follow
       // the prediction alone.
