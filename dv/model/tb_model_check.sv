@@ -13,6 +13,7 @@ module tb_model_check;
   int unsigned height;
   int unsigned frames;
   int unsigned depth;
+  int unsigned angles = 1;
   int unsigned samples    [];
 
   string       case_path;
@@ -43,6 +44,9 @@ module tb_model_check;
             line, "// width %d height %d frames %d depth %d", width, height, frames, depth
         ) != 4)
       $fatal(1, "bad header in %s: %s", case_path, line);
+    if ($sscanf(line, "// width %d height %d frames %d depth %d angles %d", width, height, frames,
+                depth, angles) != 5)
+      angles = 1;
     samples = new[width * height * frames];
     count   = 0;
     while (count < int'(samples.size()) && $fscanf(
@@ -94,9 +98,10 @@ module tb_model_check;
   endtask
 
   task automatic dump_frame(int fd, vtnr_model_frame f);
-    $fwrite(fd, "frame %0d slot %0d refs %0d flushed %0d malformed %0d extra %0d events %0d\n",
+    $fwrite(fd, "frame %0d slot %0d refs %0d flushed %0d malformed %0d extra %0d events %0d",
             f.frame_num, f.slot, f.num_refs, f.flushed_before, f.malformed, f.extra_lines,
             f.events);
+    $fwrite(fd, " steer %0d angle_err %0d\n", f.steer, f.angle_err);
     dump_array(fd, "stored", f.stored_pix);
     dump_array(fd, "out", f.out_pix);
     dump_array(fd, "blend", f.blend_pix);
@@ -138,6 +143,7 @@ module tb_model_check;
             cfg.slot_base[1] - cfg.slot_base[0]);
     $fwrite(fd, "spatial %0d strength %0d threshold %0d gain %0d\n", cfg.sp_enable,
             cfg.sp_strength, cfg.sp_threshold, cfg.sp_gain);
+    $fwrite(fd, "angles %0d\n", cfg.angles);
 
     // one failed byte each in the frame, decimated or field region of a slot,
     // listed for the replay
@@ -167,7 +173,7 @@ module tb_model_check;
       for (int y = 0; y < int'(height); y++)
         for (int x = 0; x < int'(width); x++)
           model.push_beat(16'(samples[(n*height+y)*width+x]), x == 0 && y == 0,
-                          x == int'(width) - 1);
+                          x == int'(width) - 1, n % cfg.angles);
     model.end_of_input();
 
     more = model.pop_frame(f);
@@ -419,6 +425,18 @@ module tb_model_check;
       run_shapes("shapes", seed[0]);
       run_warp("warp");
       run_median("median");
+    end
+
+    // compounding at the phantom's own number of angles
+    if (angles > 1) begin
+      cfg              = make_cfg(1'b1, 5, 256);
+      cfg.angles       = angles;
+      cfg.search_range = 8;
+      run_clean("steered16", cfg, 1'b1);
+      cfg              = make_cfg(1'b0, 2, 256);
+      cfg.angles       = angles;
+      cfg.search_range = 8;
+      run_clean("steered8", cfg, 1'b1);
     end
 
     // filter settings of the figures, the threshold at 32 for 8 bits

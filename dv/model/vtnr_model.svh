@@ -41,6 +41,7 @@ class vtnr_model;
   localparam int EV_WRITE_ERR = 4;
   localparam int EV_CONFIG_ERR = 5;
   localparam int EV_STATS_READY = 6;
+  localparam int EV_ANGLE_ERR = 7;
 
   // read failure causes, ordered so that a range failure wins
   localparam byte FAIL_NONE = 0;
@@ -136,6 +137,7 @@ class vtnr_model;
   protected vtnr_model_frame done_q            [        $];
   protected int unsigned     held_data;
   protected bit              held_last;
+  protected int unsigned     held_steer;
 
   // ===========================================================================
   // Read state of the frame being filtered
@@ -150,6 +152,9 @@ class vtnr_model;
   protected int              window_x0;
   protected int              window_y0;
   protected int              window_side;
+
+  // level offset of each reference for the current block, zero at K = 1
+  protected int              comp_off          [ NUM_REFS];
 
   // v1 of the nearest block to the left in the row whose v1 was not lost
   protected bit              row_v1_valid;
@@ -206,6 +211,7 @@ class vtnr_model;
     live.sp_strength &= 32'h1FF;
     live.sp_threshold &= 32'hFFFF;
     live.sp_gain &= 32'hFF;
+    live.angles &= 32'h7;
     foreach (live.slot_base[s]) live.slot_base[s] &= 64'hFF_FFFF_F000;
   endfunction
 
@@ -242,7 +248,8 @@ class vtnr_model;
     write_errors.delete();
   endfunction
 
-  function void push_beat(shortint unsigned data, bit user, bit last);
+  // The steering index is taken from the start-of-frame beat only.
+  function void push_beat(shortint unsigned data, bit user, bit last, int unsigned steer = 0);
     // the held frame has begun by the time the block takes another beat
     if (in_state == IN_HELD) begin
       start_held_frame();
@@ -255,7 +262,7 @@ class vtnr_model;
     case (in_state)
       IN_IDLE, IN_AFTER: begin
         if (user) begin
-          start_frame(data, last);
+          start_frame(data, last, 1'b0, steer);
         end else begin
           if (!enable || !(commit_req || committed != null)) note_unexpected("beat between frames");
           if (in_state == IN_AFTER && last_frame != null) begin
@@ -272,6 +279,7 @@ class vtnr_model;
           close_frame();
           held_data = data;
           held_last = last;
+          held_steer = steer;
           in_state  = IN_HELD;
         end else begin
           store_pixel(data);
@@ -308,7 +316,7 @@ class vtnr_model;
   // point is wrongly counted as made before them.
   function void start_held_frame();
     if (in_state != IN_HELD) return;
-    start_frame(shortint'(held_data), held_last, 1'b1);
+    start_frame(shortint'(held_data), held_last, 1'b1, held_steer);
   endfunction
 
   function bit pop_frame(output vtnr_model_frame f);
@@ -405,6 +413,18 @@ class vtnr_model;
 
     if (count[0]) return values[(count-1)/2];
     return (values[count/2-1] + values[count/2] + 1) >> 1;
+  endfunction
+
+  static function int unsigned mean_of(int unsigned cur, int unsigned cand[4], bit [3:0] valid);
+    longint unsigned sum = cur;
+    longint unsigned count = 1;
+
+    for (int k = 0; k < 4; k++) begin
+      if (!valid[k]) continue;
+      sum += cand[k];
+      count++;
+    end
+    return int'((2 * sum + count) / (2 * count));
   endfunction
 
   static function int unsigned blend_of(int unsigned median, int unsigned cur, int unsigned weight);
@@ -548,11 +568,14 @@ class vtnr_model;
 
   // A held beat does not check ENABLE, because ENABLE can be cleared again
   // between the block's steps and the next beat.
-  protected function void start_frame(shortint unsigned data, bit last, bit held = 1'b0);
+  protected function void start_frame(shortint unsigned data, bit last, bit held = 1'b0,
+                                      int unsigned steer = 0);
     vtnr_model_frame f;
     bit              config_err;
     bit              flush;
     int unsigned     list_length;
+    int unsigned     angles;
+    int unsigned     expected;
 
     if (!enable && !held) note_unexpected("start of frame while ENABLE is low");
 
@@ -580,6 +603,7 @@ class vtnr_model;
     f.stored_pix      = new[f.cfg.width * f.cfg.height];
     f.events          = '0;
     f.events_optional = '0;
+    f.steer           = steer & 32'h7;
     if (config_err) f.events[EV_CONFIG_ERR] = 1'b1;
     frame_count++;
 
@@ -590,6 +614,7 @@ class vtnr_model;
           last_frame.cfg.depth_code != f.cfg.depth_code || last_frame.cfg.block16 != f.cfg.block16)
         flush = 1'b1;
       if (last_frame.cfg.slot_base != f.cfg.slot_base) flush = 1'b1;
+      if (last_frame.cfg.angles != f.cfg.angles) flush = 1'b1;
       if (last_frame.malformed || last_frame.extra_lines) flush = 1'b1;
     end
     flush_req = 1'b0;
@@ -603,9 +628,30 @@ class vtnr_model;
       end
     end
 
+    // angle sequence
+    angles = f.cfg.angles;
+    if (angles >= 2) begin
+      if (f.steer >= angles) begin
+        f.angle_err = 1'b1;
+        f.angle_out = 1'b1;
+      end else if (history.size() > 0) begin
+        expected = (history[0].steer + f.frame_num - history[0].frame_num) % angles;
+        if (f.steer != expected) f.angle_err = 1'b1;
+      end
+      if (f.angle_err) begin
+        history.delete();
+        f.flushed_before = 1'b1;
+      end
+    end
+
     // references
     list_length = history.size();
     f.num_refs  = f.cfg.hist_depth - 1 < list_length ? f.cfg.hist_depth - 1 : list_length;
+    if (angles >= 2) begin
+      f.num_refs = 0;
+      foreach (history[k])
+      if (f.frame_num - history[k].frame_num <= angles - 1) f.num_refs = k + 1;
+    end
     for (int k = 0; k < NUM_REFS; k++) begin
       cur_refs[k]    = k < int'(f.num_refs) ? history[k] : null;
       f.ref_frame[k] = k < int'(f.num_refs) ? history[k].frame_num : 0;
@@ -642,6 +688,7 @@ class vtnr_model;
     if (cfg.height < 64 || cfg.height > limit_h) return 1'b0;
     if (cfg.search_range < 4 || cfg.search_range > 16) return 1'b0;
     if (cfg.hist_depth < 1 || cfg.hist_depth > 5) return 1'b0;
+    if (cfg.angles < 1 || cfg.angles > 5) return 1'b0;
     if (cfg.weight > 256) return 1'b0;
     if (cfg.sp_strength > 256) return 1'b0;
 
@@ -690,7 +737,7 @@ class vtnr_model;
     if (cur.malformed) cur.events[EV_LENGTH_ERR] = 1'b1;
     process_frame(cur);
     done_q.push_back(cur);
-    if (!cur.malformed) begin
+    if (!cur.malformed && !cur.angle_out) begin
       history.push_front(cur);
       if (history.size() > HISTORY_MAX) void'(history.pop_back());
     end
@@ -1089,7 +1136,12 @@ class vtnr_model;
                 cand[k]       = value;
               end
             end
-            median = median_of(pixel, cand, cand_valid);
+            if (f.cfg.angles >= 2) begin
+              median = mean_of(pixel, cand, cand_valid);
+              f.mean_count[1+$countones(cand_valid)]++;
+            end else begin
+              median = median_of(pixel, cand, cand_valid);
+            end
             f.out_pix[index] = shortint'(blend_of(median, pixel, f.cfg.weight));
           end
         end
@@ -1113,6 +1165,8 @@ class vtnr_model;
       f.stats[69][0]     = f.scene_cut;
       f.stats[69][31:16] = 16'(f.frame_num);
       f.stats[70]        = counted;
+      f.stats[71][2:0]   = 3'(f.steer);
+      f.stats[71][6:4]   = 3'(f.cfg.angles);
     end
   endfunction
 

@@ -18,6 +18,7 @@ class vtnr_model_cfg;
   int unsigned     sp_strength      = 256;
   int unsigned     sp_threshold     = 32;
   int unsigned     sp_gain          = 64;
+  int unsigned     angles           = 1;
   longint unsigned slot_base   [6];
 
   function vtnr_model_cfg copy();
@@ -36,6 +37,7 @@ class vtnr_model_cfg;
     other.sp_strength  = sp_strength;
     other.sp_threshold = sp_threshold;
     other.sp_gain      = sp_gain;
+    other.angles       = angles;
     other.slot_base    = slot_base;
     return other;
   endfunction

@@ -18,6 +18,14 @@ class vtnr_model_frame;
   int unsigned             num_refs;
   int unsigned             ref_frame       [  4];
 
+  // compounding
+  int unsigned             steer;
+  bit                      angle_err;
+  bit                      angle_out;      // index of K or more, kept out of history
+  int unsigned             mean_count      [  6];  // pixels averaged over n candidates
+  int unsigned             offsets_below;          // level offsets used, by sign
+  int unsigned             offsets_above;
+
   // ===========================================================================
   // Pixels, raster order
   // ===========================================================================

@@ -141,11 +141,11 @@
         else
           r = (wa * window[k][at] + wb * window[k][at+1] + wc * window[k][at+side] +
                wd * window[k][at+side+1] + 8) >> 4;
-        p = block_pix[j*block+i];
+        p = block_pix[j*block+i] + comp_off[k];
         sum += p > r ? p - r : r - p;
       end
     end
-    return sum;
+    return sum > SAD_LIMIT ? SAD_LIMIT : sum;
   endfunction
 
   // ===========================================================================
@@ -205,8 +205,9 @@
     int              dec_h = int'(g.dec_height);
     int              sx                               [4];
     int              sy                               [4];
-    int unsigned     dc;
-    int unsigned     dr;
+    int              dc;
+    int              dr;
+    int              level;
     longint unsigned cost;
     longint unsigned best_cost;
     longint unsigned plain                            [9][9];
@@ -235,6 +236,7 @@
     rect_t           area;
 
     load_windows(f, g, bx, by);
+    foreach (comp_off[k]) comp_off[k] = 0;
 
     // coarse search on the decimated copies
     for (int i = 0; i < 4; i++) begin
@@ -248,10 +250,11 @@
     for (int cy = -span; cy <= span; cy++) begin
       for (int cx = -span; cx <= span; cx++) begin
         cost = 0;
+        level = coarse_level(f, ref1, g, sx, sy, cx, cy);
         for (int j = 0; j < 4; j++) begin
           for (int i = 0; i < 4; i++) begin
             dc = f.dec[sy[j]*dec_w+sx[i]];
-            dr = ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)];
+            dr = ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)] - level;
             cost += dc > dr ? dc - dr : dr - dc;
           end
         end
@@ -303,6 +306,7 @@
     cause = rect_failure(0, area, g);
     v1_lost = coarse_lost || cause != FAIL_NONE;
     charge(f, 0, cause, b);
+    comp_off[0] = block_level(f, ref1, g, bx, by, 4 * centre_x, 4 * centre_y);
     best_cost = '1;
     best_x    = 0;
     best_y    = 0;
@@ -399,6 +403,7 @@
                           by * block + ((centre_y - 1) >>> 2),
                           by * block + ((centre_y + 1) >>> 2) + block, g);
       if (!ref_failed[k-1]) charge(f, k - 1, rect_failure(k - 1, area, g), b);
+      comp_off[k-1] = block_level(f, cur_refs[k-1], g, bx, by, centre_x, centre_y);
       best_cost = '1;
       best_x    = 0;
       best_y    = 0;
@@ -419,4 +424,60 @@
       vec_y[k-1] = best_y;
       sad[k-1]   = int'(best_cost);
     end
+  endfunction
+
+  // ===========================================================================
+  // Level compensation when compounding
+  // ===========================================================================
+
+  localparam int unsigned SAD_LIMIT = 24'hFF_FFFF;
+
+  // Offset of one coarse candidate, floor((Sr - Sc + N/2) / N) over its support
+  // of N decimated samples, edge-clamped like the differences. Zero at K = 1.
+  protected function int coarse_level(vtnr_model_frame f, vtnr_model_frame ref_frame, geom_t g,
+                                      const ref int sx[4], const ref int sy[4], input int cx,
+                                      input int cy);
+    int     dec_w = int'(g.dec_width);
+    int     dec_h = int'(g.dec_height);
+    longint sum_cur = 0;
+    longint sum_ref = 0;
+    int     count = 0;
+
+    if (f.cfg.angles < 2) return 0;
+    foreach (sy[j]) begin
+      foreach (sx[i]) begin
+        sum_cur += f.dec[sy[j]*dec_w+sx[i]];
+        sum_ref += ref_frame.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)];
+        count++;
+      end
+    end
+    return level_shift(sum_ref - sum_cur, count);
+  endfunction
+
+  // Offset of one block and reference for the fine search and the composer's
+  // refinement. The reference sum covers the B x B whole-pixel block at the
+  // search centre (v in quarter pixels, floored), edge-clamped as for matching.
+  protected function int block_level(vtnr_model_frame f, vtnr_model_frame ref_frame, geom_t g,
+                                     int bx, int by, int vx, int vy);
+    int     block = int'(g.block);
+    int     x0 = bx * block + (vx >>> 2);
+    int     y0 = by * block + (vy >>> 2);
+    int     index = by * int'(g.blocks_x) + bx;
+    longint sum_cur = f.block_sum[index];
+    longint sum_ref = 0;
+    int     offset;
+
+    if (f.cfg.angles < 2) return 0;
+    for (int j = 0; j < block; j++)
+    for (int i = 0; i < block; i++) sum_ref += pix_clamped(ref_frame, x0 + i, y0 + j);
+    offset = level_shift(sum_ref - sum_cur, block * block);
+    if (offset < 0) f.offsets_below++;
+    if (offset > 0) f.offsets_above++;
+    return offset;
+  endfunction
+
+  // floor((difference + count / 2) / count) for a power-of-two count
+  static function int level_shift(longint difference, int count);
+    int shift = $clog2(count);
+    return int'((difference + count / 2) >>> shift);
   endfunction

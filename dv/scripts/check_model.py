@@ -357,7 +357,7 @@ def expected_motion_run(header, phantom):
         stats[64:68] = [np.sum((valids & ~keeps) >> k & 1) for k in range(4)]
         stats[68] = sum((int(np.trunc(vectors[:, 0, i].sum() / counted)) & 0xFFFF) << 16 * i
                         for i in (0, 1)) if counted else 0
-        stats[69:71] = int(scene) | (n & 0xFFFF) << 16, counted
+        stats[69:72] = int(scene) | (n & 0xFFFF) << 16, counted, 1 << 4
         read_err = failed[0] >= 0 or not prev_cut and max(failed) >= 0
         results.append({"out": out, "vectors": vectors, "sad": sads, "keep": keeps, "valid": valids,
                         "dev": devs, "scene": scene, "stats": stats, "refs": num_refs,
@@ -451,6 +451,8 @@ def check_case(path, seed, binary):
             check_speckle(f"{tag} speckle", phantom, frames, SPECKLE_CASES[path.stem][0])
     if path.stem in SPATIAL_CASES:
         check_spatial_case(path.stem, out_dir, stored)
+    if header.get("angles", 1) > 1:
+        check_steered_case(path.stem, out_dir, stored, header["angles"])
 
 def main():
     parser = argparse.ArgumentParser(description="Recompute the reference model's results.")
@@ -597,6 +599,138 @@ def check_spatial_case(stem, out_dir, stored):
         check(len(plain) == len(filtered) and all(np.array_equal(p["out"], f["blend"])
                                                   for p, f in zip(plain, filtered)),
               f"{stem}: frames before the filter differ from the run without it")
+
+# =============================================================================
+# Steered-angle compounding
+# =============================================================================
+
+STEERED_RUNS = ("steered16", "steered8")
+STEERED_SPECKLE_FACTOR = 0.9        # times sqrt(K)
+STEERED_SHADOW_FACTOR = 1.25        # over K
+SURROUND_GAP = 2
+EDGE_MARGIN = 16                    # pixels, blocks at the frame edge lose warp candidates
+
+def rounded_mean(stack):
+    """floor((2S + n) / (2n)) over the candidates that are not NaN."""
+    valid = ~np.isnan(stack)
+    count = valid.sum(axis=0)
+    total = np.where(valid, stack, 0).sum(axis=0).astype(np.int64)
+    return (2 * total + count) // (2 * count)
+
+def steered_out(header, frame, stored, n, refs):
+    """Mean and blend of every pixel from the model's kept vectors."""
+    height, width = stored[n].shape
+    block = 16 if header["block16"] else 8
+    blocks_x = -(-width // block)
+    yy, xx = np.mgrid[0:height, 0:width]
+    block_of = (yy // block) * blocks_x + xx // block
+    vectors = frame["vectors"].reshape(-1, 4, 2)
+    keeps = frame["keep"]
+    kept = np.array([[keeps[b] >> k & 1 for k in range(4)] for b in range(len(keeps))], dtype=bool)
+    moving = np.any(kept & np.any(vectors != 0, axis=2), axis=1)
+    stack = [stored[n].astype(np.float64)]
+    for k in range(refs):
+        warped, inside = bilinear(stored[n - 1 - k], xx, yy, *np.moveaxis(vectors[block_of, k], -1, 0))
+        usable = kept[block_of, k] & (inside | ~moving[block_of])
+        plain = stored[n - 1 - k]
+        stack.append(np.where(usable, np.where(moving[block_of], warped, plain), np.nan))
+    return blend(rounded_mean(np.stack(stack)), stored[n], header["weight"])
+
+def steered_masks(stem, n, width, height, angles):
+    return make_phantoms.steered_masks(width, height, angles,
+                                       *make_phantoms.steered_shift(n, stem.endswith("_sub")))
+
+def band_depths(image, band, surround):
+    return image[surround].mean() - image[band].mean()
+
+def steered_figures(tag, stem, frames, stored, angles):
+    """Speckle and shadow figures of the whole-pixel phantom at full weight."""
+    count, height, width = stored.shape
+    ratios, shadows = [], []
+    inner = np.zeros((height, width), dtype=bool)
+    inner[EDGE_MARGIN:-EDGE_MARGIN, EDGE_MARGIN:-EDGE_MARGIN] = True
+    for n in range(angles - 1, count):
+        out = frames[n]["out"].reshape(height, width)
+        reflector, bands = steered_masks(stem, n, width, height, angles)
+        shaded = ndimage.binary_dilation(reflector | np.any(bands, axis=0), iterations=2) | ~inner
+        levels = make_phantoms.steered_levels(width, height)
+        for level in np.unique(levels):
+            inside = ndimage.binary_erosion(levels == level, iterations=3) & ~shaded
+            if inside.sum() >= 64:
+                ratios.append(stored[n][inside].std() / max(out[inside].std(), 1e-9))
+        band = ndimage.binary_erosion(bands[n % angles], structure=np.ones((1, 3))) & inner
+        wide = ndimage.binary_dilation(bands[n % angles], structure=np.ones((1, 2 * 6 + 1)))
+        surround = wide & ~shaded & ~ndimage.binary_dilation(band, iterations=SURROUND_GAP)
+        if band.sum() >= 32 and surround.sum() >= 32:
+            before = band_depths(stored[n].astype(np.float64), band, surround)
+            shadows.append(band_depths(out.astype(np.float64), band, surround) / before)
+    speckle_target = STEERED_SPECKLE_FACTOR * np.sqrt(angles)
+    if check(len(ratios) > 0, f"{tag}: no region to measure"):
+        print(f"RESULT steered_speckle K={angles} {tag} deviation falls by {min(ratios):.2f} at "
+              f"least, {np.mean(ratios):.2f} on average, limit {speckle_target:.2f} "
+              f"{'PASS' if min(ratios) >= speckle_target else 'FAIL'}")
+        check(min(ratios) >= speckle_target,
+              f"{tag}: deviation falls by {min(ratios):.2f}, target {speckle_target:.2f}")
+    shadow_limit = STEERED_SHADOW_FACTOR / angles
+    if check(len(shadows) > 0, f"{tag}: no shadow band to measure"):
+        print(f"RESULT steered_shadow K={angles} {tag} band depth kept {max(shadows):.3f} at "
+              f"most, {np.mean(shadows):.3f} on average, limit {shadow_limit:.3f} "
+              f"{'PASS' if max(shadows) <= shadow_limit else 'FAIL'}")
+        check(max(shadows) <= shadow_limit,
+              f"{tag}: shadow depth kept {max(shadows):.3f}, limit {shadow_limit:.3f}")
+
+def steered_registration(tag, stem, header, frames, stored, angles):
+    """Vectors to t-1 of inner blocks against the known shift, inside and outside the bands."""
+    count, height, width = stored.shape
+    block = 16 if header["block16"] else 8
+    rows, cols = -(-height // block), -(-width // block)
+    hits = {"inside": [0, 0], "outside": [0, 0]}
+    for n in range(1, count):
+        reflector, bands = steered_masks(stem, n, width, height, angles)
+        vectors = frames[n]["vectors"].reshape(rows, cols, 4, 2)[:, :, 0]
+        valid = frames[n]["valid"].reshape(rows, cols) & 1
+        for by in range(1, rows - 1):
+            for bx in range(1, cols - 1):
+                area = np.s_[by * block:(by + 1) * block, bx * block:(bx + 1) * block]
+                if not valid[by, bx]:
+                    continue
+                shadow = bands[n % angles][area].mean()
+                if shadow >= 0.5:
+                    where = "inside"
+                elif not (reflector[area].any() or np.any(bands, axis=0)[area].any()):
+                    where = "outside"
+                else:
+                    continue
+                hits[where][1] += 1
+                hits[where][0] += int(np.all(np.abs(vectors[by, bx] - TRUE_MOTION_STEERED) <= 1))
+    for where, (hit, total) in hits.items():
+        share = 100.0 * hit / total if total else 0.0
+        print(f"RESULT steered_registration K={angles} {tag} {where} the bands {hit} of {total} "
+              f"blocks within a quarter pixel ({share:.1f}%) REPORTED")
+    check(hits["outside"][1] > 0, f"{tag}: no block outside the bands to measure")
+
+TRUE_MOTION_STEERED = (-1, 2)
+
+def check_steered_case(stem, out_dir, stored, angles):
+    """Reference choice, sequence fields and the mean against NumPy, then the figures."""
+    for name in STEERED_RUNS:
+        tag, dump = f"{stem}/{name}", out_dir / f"{name}.txt"
+        if not check(dump.exists(), f"{tag}: dump missing"):
+            continue
+        header, frames = read_run(dump)
+        check(header.get("angless", [0])[0] == angles, f"{tag}: run at K = {angles}")
+        check(len(frames) == len(stored), f"{tag}: {len(frames)} frames, expected {len(stored)}")
+        for n, frame in enumerate(frames):
+            refs = min(n, angles - 1)
+            compare(f"{tag} frame {n}", frame, {
+                "refs": refs, "steer": n % angles, "angle_err": 0,
+                "out": steered_out(header, frame, stored, n, refs).ravel(),
+                "stats": np.concatenate([frame["stats"][:71],
+                                         [angles << 4 | n % angles], frame["stats"][72:]])})
+        if stem.endswith("_sub"):
+            steered_registration(tag, stem, header, frames, stored, angles)
+        elif name == "steered16":
+            steered_figures(tag, stem, frames, stored, angles)
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -10,8 +10,9 @@ magnitude is scaled by the region's echo level, then log-compressed over a
 unless a case says otherwise. Every file is reproducible from its seed.
 
 File format: two comment lines (the generator note, then width, height,
-frames and depth), then one hex sample per line in raster order, frame after
-frame.
+frames and depth, and for a steered sequence the number of angles K), then
+one hex sample per line in raster order, frame after frame. Frame n of a
+steered sequence is fired at steering index n mod K.
 """
 
 import argparse
@@ -190,6 +191,93 @@ def case_thin_lines(rng, depth, dark, bright):
     return width, height, depth, seq
 
 
+# =============================================================================
+# Steered sequences
+# =============================================================================
+
+STEERED_HEIGHT = 80
+REFLECTOR_TOP = 14
+REFLECTOR_LINES = 4
+REFLECTOR_WIDTH = 16
+REFLECTOR_LEVEL = 0.9
+SHADOW_GAIN = 0.25          # echo amplitude inside a band, about 12 dB down
+SHADOW_WIDTH = 16
+SLANT_STEP = 0.1            # band slope per angle step, pixels across per line down
+REFLECTOR_SPACING = 26
+
+
+def steer_slant(angle, angles):
+    """Band slope of one steering index, the middle angle straight down."""
+    return SLANT_STEP * (angle - (angles - 1) / 2.0)
+
+
+def steered_width(angles):
+    return 64 + 24 * angles
+
+
+def reflector_centre(angle, angles, width):
+    """Reflectors in order of slope, so the bands fan out and never cross. They sit left of
+    the middle by half the motion of a sequence, so no band reaches the right edge."""
+    return width / 2.0 - 6 + REFLECTOR_SPACING * (angle - (angles - 1) / 2.0)
+
+
+def steered_masks(width, height, angles, shift_x, shift_y):
+    """Reflector mask and one shadow mask per angle, for a scene shifted by (shift_x, shift_y)."""
+    y, x = np.mgrid[0:height, 0:width].astype(np.float64)
+    x = x - shift_x
+    y = y - shift_y
+    reflector = np.zeros((height, width), dtype=bool)
+    shadows = []
+    below = y - (REFLECTOR_TOP + REFLECTOR_LINES)
+    for angle in range(angles):
+        centre = reflector_centre(angle, angles, width)
+        reflector |= (np.abs(x - centre) < REFLECTOR_WIDTH / 2.0) & (y >= REFLECTOR_TOP) & \
+            (below < 0)
+        along = centre + below * steer_slant(angle, angles)
+        shadows.append((below >= 0) & (np.abs(x - along) < SHADOW_WIDTH / 2.0))
+    return reflector, shadows
+
+
+def steered_levels(width, height):
+    """Echo levels of three horizontal layers, so that horizontal motion keeps every region."""
+    y = np.mgrid[0:height, 0:width][0]
+    return np.where(y < 36, 0.25, np.where(y < 56, 0.6, 0.15))
+
+
+def steered_shift(frame, subpixel):
+    """Scene shift of a frame, whole pixels for the speckle figure, quarters for registration."""
+    return (0.25 * frame, -0.5 * frame) if subpixel else (float(frame), 0.0)
+
+
+def case_steered(rng, angles, subpixel):
+    """Steered frames: shared scene, new speckle per frame, the band of the frame's angle only."""
+    width, height = steered_width(angles), STEERED_HEIGHT
+    frames, depth = 2 * angles + 2, 10
+    waves = []
+    for index in range(6):
+        direction = np.pi * (index + rng.uniform(0.0, 0.5)) / 6
+        radius = rng.uniform(0.03, 0.10)
+        waves.append((radius * np.cos(direction), radius * np.sin(direction),
+                      rng.uniform(0, 2 * np.pi), rng.uniform(0.5, 1.0)))
+    scale = sum(weight for _, _, _, weight in waves)
+    seq = []
+    for frame in range(frames):
+        shift_x, shift_y = steered_shift(frame, subpixel)
+        reflector, shadows = steered_masks(width, height, angles, shift_x, shift_y)
+        if subpixel:
+            # textured tissue with light speckle, for matching to a quarter pixel
+            tissue = (texture(width, height, shift_x, shift_y, waves) + scale) / (2.0 * scale)
+            level = 0.05 * np.power(10.0, 1.2 * tissue)
+            amplitude = level * (1.0 + rng.normal(scale=0.03, size=level.shape))
+        else:
+            level = steered_levels(width, height)
+            amplitude = level * rayleigh_speckle(rng, level.shape)
+        amplitude = np.where(reflector, REFLECTOR_LEVEL, amplitude)
+        amplitude = np.where(shadows[frame % angles], amplitude * SHADOW_GAIN, amplitude)
+        seq.append(log_compress(np.abs(amplitude), depth))
+    return width, height, depth, seq, angles
+
+
 CASES = {
     "speckle_static": case_speckle_static,
     "speckle_motion": case_speckle_motion,
@@ -201,6 +289,10 @@ CASES = {
     "edge_speckle16": lambda rng: case_edge_speckle(rng, 16),
     "thin_lines8": lambda rng: case_thin_lines(rng, 8, 40, 180),
     "thin_lines16": lambda rng: case_thin_lines(rng, 16, 10000, 45000),
+    "steered3": lambda rng: case_steered(rng, 3, False),
+    "steered5": lambda rng: case_steered(rng, 5, False),
+    "steered3_sub": lambda rng: case_steered(rng, 3, True),
+    "steered5_sub": lambda rng: case_steered(rng, 5, True),
 }
 
 
@@ -208,11 +300,12 @@ CASES = {
 # Output
 # =============================================================================
 
-def write_case(path, width, height, depth, seq):
+def write_case(path, width, height, depth, seq, angles=None):
     digits = 4 if depth > 12 else 3
+    steering = f" angles {angles}" if angles else ""
     with open(path, "w", encoding="ascii") as out:
         out.write("// generated by dv/scripts/make_phantoms.py, do not edit\n")
-        out.write(f"// width {width} height {height} frames {len(seq)} depth {depth}\n")
+        out.write(f"// width {width} height {height} frames {len(seq)} depth {depth}{steering}\n")
         for image in seq:
             assert image.shape == (height, width)
             assert image.min() >= 0 and image.max() < (1 << depth)
@@ -227,10 +320,11 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     for index, (name, build) in enumerate(CASES.items()):
         rng = np.random.default_rng(SEED + index)
-        width, height, depth, seq = build(rng)
+        width, height, depth, seq, *angles = build(rng)
         path = args.out / f"{name}.hex"
-        write_case(path, width, height, depth, seq)
-        print(f"{path.name}: {width}x{height}, {len(seq)} frames, {depth} bits")
+        write_case(path, width, height, depth, seq, *angles)
+        print(f"{path.name}: {width}x{height}, {len(seq)} frames, {depth} bits"
+              + (f", {angles[0]} angles" if angles else ""))
 
 
 if __name__ == "__main__":
