@@ -19,6 +19,9 @@ class vtnr_model;
   // beats pushed that the block must not have accepted
   int unsigned unexpected_beats;
 
+  // frames begun with an angle error since the last reset
+  int unsigned angle_errors;
+
   // ===========================================================================
   // Types and constants
   // ===========================================================================
@@ -33,6 +36,7 @@ class vtnr_model;
   localparam int STRIP_PIXELS = 16;
   localparam int WINDOW_SIDE_MAX = 16 + 2 * 16 + 1;
   localparam int WINDOW_WORDS = WINDOW_SIDE_MAX * WINDOW_SIDE_MAX;
+  localparam int unsigned SAD_LIMIT = 24'hFF_FFFF;  // compensated SADs saturate here
 
   localparam int EV_FRAME_DONE = 0;
   localparam int EV_SCENE_CUT = 1;
@@ -179,6 +183,7 @@ class vtnr_model;
     flush_req      = 1'b0;
     commit_refused = 1'b0;
     frame_count    = 0;
+    angle_errors   = 0;
     history.delete();
     foreach (slot_failed[s]) begin
       slot_failed[s]   = 1'b0;
@@ -639,6 +644,7 @@ class vtnr_model;
         if (f.steer != expected) f.angle_err = 1'b1;
       end
       if (f.angle_err) begin
+        angle_errors++;
         history.delete();
         f.flushed_before = 1'b1;
       end

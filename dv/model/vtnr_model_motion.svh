@@ -306,7 +306,7 @@
     cause = rect_failure(0, area, g);
     v1_lost = coarse_lost || cause != FAIL_NONE;
     charge(f, 0, cause, b);
-    comp_off[0] = block_level(f, ref1, g, bx, by, 4 * centre_x, 4 * centre_y);
+    comp_off[0] = block_level(f, ref1, g, bx, by, centre_x, centre_y);
     best_cost = '1;
     best_x    = 0;
     best_y    = 0;
@@ -403,7 +403,8 @@
                           by * block + ((centre_y - 1) >>> 2),
                           by * block + ((centre_y + 1) >>> 2) + block, g);
       if (!ref_failed[k-1]) charge(f, k - 1, rect_failure(k - 1, area, g), b);
-      comp_off[k-1] = block_level(f, cur_refs[k-1], g, bx, by, centre_x, centre_y);
+      comp_off[k-1] = block_level(f, cur_refs[k-1], g, bx, by, (centre_x + 1) >>> 2,
+                                  (centre_y + 1) >>> 2);
       best_cost = '1;
       best_x    = 0;
       best_y    = 0;
@@ -430,8 +431,6 @@
   // Level compensation when compounding
   // ===========================================================================
 
-  localparam int unsigned SAD_LIMIT = 24'hFF_FFFF;
-
   // Offset of one coarse candidate, floor((Sr - Sc + N/2) / N) over its support
   // of N decimated samples, edge-clamped like the differences. Zero at K = 1.
   protected function int coarse_level(vtnr_model_frame f, vtnr_model_frame ref_frame, geom_t g,
@@ -455,13 +454,13 @@
   endfunction
 
   // Offset of one block and reference for the fine search and the composer's
-  // refinement. The reference sum covers the B x B whole-pixel block at the
-  // search centre (v in quarter pixels, floored), edge-clamped as for matching.
+  // refinement. The reference sum covers the B x B block at whole-pixel
+  // position (hx, hy), edge-clamped as for matching.
   protected function int block_level(vtnr_model_frame f, vtnr_model_frame ref_frame, geom_t g,
-                                     int bx, int by, int vx, int vy);
+                                     int bx, int by, int hx, int hy);
     int     block = int'(g.block);
-    int     x0 = bx * block + (vx >>> 2);
-    int     y0 = by * block + (vy >>> 2);
+    int     x0 = bx * block + hx;
+    int     y0 = by * block + hy;
     int     index = by * int'(g.blocks_x) + bx;
     longint sum_cur = f.block_sum[index];
     longint sum_ref = 0;

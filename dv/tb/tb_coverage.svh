@@ -21,6 +21,18 @@ bit                           cover_flush_written = 1'b0;
 bit                           cover_flush_frame      [int unsigned];
 int unsigned                  cover_commits = 0;
 
+// A frame flushed by a change of K counts as that change, not as a break.
+function automatic void cover_compound(vtnr_model_frame frame);
+  angle_event_e event_kind = ANGLE_IN_STEP;
+  if (frame.angle_out) event_kind = ANGLE_INDEX_HIGH;
+  else if (frame.angle_err) event_kind = ANGLE_BREAK;
+  else if (cover_previous != null && frame.flushed_before &&
+           cover_previous.cfg.angles != frame.cfg.angles)
+    event_kind = ANGLE_K_CHANGE;
+  coverage.sample_compound(frame.cfg.angles, event_kind, frame.mean_count, frame.offsets_below,
+                           frame.offsets_above);
+endfunction
+
 function automatic void cover_frame(vtnr_model_frame frame);
   coverage.sample_config(frame.cfg);
   coverage.sample_spatial(frame.cfg);
@@ -45,6 +57,7 @@ function automatic void cover_frame(vtnr_model_frame frame);
     if (cover_previous.scene_cut) coverage.sample_flush(FLUSH_SCENE_CUT);
     coverage.sample_spatial_change(older, newer);
   end
+  cover_compound(frame);
   cover_previous = frame;
 endfunction
 

@@ -87,7 +87,7 @@ module tb_top;
       .i_s_axis_tvalid(s_if.tvalid),
       .o_s_axis_tready(s_if.tready),
       .i_s_axis_tdata (s_if.tdata),
-      .i_s_axis_tuser (s_if.tuser),
+      .i_s_axis_tuser ({s_if.steer, s_if.tuser}),
       .i_s_axis_tlast (s_if.tlast),
       .o_m_axis_tvalid(m_if.tvalid),
       .i_m_axis_tready(m_if.tready),
@@ -224,6 +224,7 @@ module tb_top;
   `include "tb_tests_write_fail.svh"
   `include "tb_tests_trace.svh"
   `include "tb_tests_spatial.svh"
+  `include "tb_tests_compound.svh"
 
   // ===========================================================================
   // In-flight limit
@@ -252,7 +253,7 @@ module tb_top;
   // process holds the code of every test. The main process sets up the
   // environment and hands its random state to the groups; the one group that
   // knows the test runs it with that state, as if the main process ran it.
-  localparam int unsigned TestGroups = 12;
+  localparam int unsigned TestGroups = 13;
 
   bit                    test_go = 1'b0;
   string                 test_randstate;
@@ -281,6 +282,7 @@ module tb_top;
   `VTNR_TEST_GROUP(9, run_write_fail_test)
   `VTNR_TEST_GROUP(10, run_trace_test)
   `VTNR_TEST_GROUP(11, run_spatial_test)
+  `VTNR_TEST_GROUP(12, run_compound_test)
 `undef VTNR_TEST_GROUP
 
   initial begin

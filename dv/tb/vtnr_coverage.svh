@@ -25,6 +25,13 @@ typedef enum int {
   SPATIAL_WIDTH_OFF
 } spatial_change_e;
 
+typedef enum int {
+  ANGLE_IN_STEP,
+  ANGLE_BREAK,
+  ANGLE_INDEX_HIGH,
+  ANGLE_K_CHANGE
+} angle_event_e;
+
 class vtnr_coverage;
 
   // ===========================================================================
@@ -57,6 +64,12 @@ class vtnr_coverage;
   int unsigned     sp_depth_code;
   spatial_change_e sp_change;
   bit              held_enabled;
+
+  int unsigned     angles;
+  angle_event_e    angle_event;
+  int unsigned     mean_count;
+  bit              offset_below;
+  bit              offset_above;
 
   // ===========================================================================
   // Covergroups
@@ -161,7 +174,34 @@ class vtnr_coverage;
     cp_held_line: coverpoint held_enabled {bins filter_off = {0}; bins filter_on = {1};}
   endgroup
 
+  covergroup cg_compound;
+    cp_angles: coverpoint angles {
+      bins k1 = {1}; bins k2 = {2}; bins k3 = {3}; bins k4 = {4}; bins k5 = {5};
+    }
+    cp_event: coverpoint angle_event iff (angles >= 2) {
+      bins in_step = {ANGLE_IN_STEP}; bins sequence_break = {ANGLE_BREAK};
+      bins index_high = {ANGLE_INDEX_HIGH}; bins k_change = {ANGLE_K_CHANGE};
+    }
+    cx_angles_event: cross cp_angles, cp_event {
+      ignore_bins single = binsof (cp_angles.k1);
+    }
+  endgroup
+
+  covergroup cg_mean;
+    cp_count: coverpoint mean_count {
+      bins n1 = {1}; bins n2 = {2}; bins n3 = {3}; bins n4 = {4}; bins n5 = {5};
+    }
+  endgroup
+
+  covergroup cg_offset;
+    cp_below: coverpoint offset_below {bins seen = {1};}
+    cp_above: coverpoint offset_above {bins seen = {1};}
+  endgroup
+
   function new();
+    cg_compound       = new();
+    cg_mean           = new();
+    cg_offset         = new();
     cg_spatial        = new();
     cg_spatial_change = new();
     cg_output_hold    = new();
@@ -176,6 +216,23 @@ class vtnr_coverage;
   // ===========================================================================
   // Sampling
   // ===========================================================================
+
+  // one frame's sequence decision, the counts of its mean and its offsets
+  function void sample_compound(int unsigned k, angle_event_e event_kind,
+                                int unsigned counts[6], int unsigned below,
+                                int unsigned above);
+    angles      = k;
+    angle_event = event_kind;
+    cg_compound.sample();
+    for (int n = 1; n <= 5; n++) begin
+      if (counts[n] == 0) continue;
+      mean_count = n;
+      cg_mean.sample();
+    end
+    offset_below = below > 0;
+    offset_above = above > 0;
+    cg_offset.sample();
+  endfunction
 
   function void sample_config(vtnr_model_cfg cfg);
     int unsigned block = cfg.block16 ? 16 : 8;

@@ -39,7 +39,7 @@ class vtnr_input_monitor;
 
   function void reset();
     size_reg         = 32'h0040_0040;
-    format_reg       = 32'h0005_1010;
+    format_reg       = 32'h0015_1010;
     filter_reg       = 32'h0000_8030;
     blend_reg        = 32'h0000_0100;
     spatial_reg      = 32'h0100_0000;
@@ -61,6 +61,7 @@ class vtnr_input_monitor;
     cfg.block16      = format_reg[4];
     cfg.search_range = format_reg[12:8];
     cfg.hist_depth   = format_reg[18:16];
+    cfg.angles       = format_reg[22:20];
     cfg.excl_mult    = filter_reg[7:0];
     cfg.cut_fraction = filter_reg[15:8];
     cfg.penalty      = filter_reg[23:16];
@@ -114,10 +115,10 @@ class vtnr_input_monitor;
       end
       REG_IRQ_ENABLE: begin
         live       = 1'b0;
-        irq_enable = merge(irq_enable, data, strb, 32'h7F);
+        irq_enable = merge(irq_enable, data, strb, 32'hFF);
       end
       REG_SIZE: size_reg = merge(size_reg, data, strb, 32'h1FFF_1FFF);
-      REG_FORMAT: format_reg = merge(format_reg, data, strb, 32'h0007_1F13);
+      REG_FORMAT: format_reg = merge(format_reg, data, strb, 32'h0077_1F13);
       REG_FILTER: filter_reg = merge(filter_reg, data, strb, 32'h00FF_FFFF);
       REG_BLEND: blend_reg = merge(blend_reg, data, strb, 32'h0000_01FF);
       REG_SPATIAL: spatial_reg = merge(spatial_reg, data, strb, 32'h01FF_0001);
@@ -153,7 +154,7 @@ class vtnr_input_monitor;
         beat.last = vif.tlast;
         beats_accepted++;
         last_beat_cycle = vif.cycle;
-        model.push_beat(beat.data, beat.user, beat.last);
+        model.push_beat(beat.data, beat.user, beat.last, beat.user ? int'(vif.steer) : 0);
         frames_begun = model.frames_begun();
         perf.input_beat(beat, vif.cycle);
         pop_frames();

@@ -86,6 +86,11 @@ class vtnr_tb_cfg;
   static int          spatial_seed                = 0;
   static bit          spatial_seeded              = 1'b0;
 
+  // K is set by the compounding tests, never drawn with the rest, so the sets
+  // of every other test are those of release 1.1 for the same seed.
+  static int unsigned default_angles              = 1;
+  int unsigned        angles                      = default_angles;
+
   // Each set of bases is placed in its own 64 GB area of the address space,
   // so frames written under an earlier set are never overwritten by a later one.
   int unsigned        area                        = 0;
@@ -293,6 +298,7 @@ class vtnr_tb_cfg;
     other.sp_strength  = sp_strength;
     other.sp_threshold = sp_threshold;
     other.sp_gain      = sp_gain;
+    other.angles       = angles;
     other.slot_gap     = slot_gap;
     other.area_offset  = area_offset;
     other.area         = area;
@@ -318,7 +324,8 @@ class vtnr_tb_cfg;
   endfunction
 
   function logic [31:0] format_word();
-    return {13'b0, 3'(hist_depth), 3'b0, 5'(search_range), 3'b0, block16, 2'b0, 2'(depth_code)};
+    return {9'b0, 3'(angles), 1'b0, 3'(hist_depth), 3'b0, 5'(search_range), 3'b0, block16, 2'b0,
+            2'(depth_code)};
   endfunction
 
   function logic [31:0] filter_word();
@@ -341,7 +348,7 @@ class vtnr_tb_cfg;
     return $sformatf(
         {
           "%0dx%0d depth=%0d block=%0d range=%0d history=%0d excl=%0d cut=%0d ",
-          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d"
+          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d angles=%0d"
         },
         width,
         height,
@@ -356,7 +363,8 @@ class vtnr_tb_cfg;
         sp_enable,
         sp_strength,
         sp_threshold,
-        sp_gain
+        sp_gain,
+        angles
     );
   endfunction
 
@@ -365,7 +373,7 @@ class vtnr_tb_cfg;
     return $sformatf(
         {
           "%0dx%0d depth_code=%0d block=%0d range=%0d history=%0d excl=%0d cut=%0d ",
-          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d"
+          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d angles=%0d"
         },
         cfg.width,
         cfg.height,
@@ -380,7 +388,8 @@ class vtnr_tb_cfg;
         cfg.sp_enable,
         cfg.sp_strength,
         cfg.sp_threshold,
-        cfg.sp_gain
+        cfg.sp_gain,
+        cfg.angles
     );
   endfunction
 

@@ -7,11 +7,14 @@ interface vtnr_axis_if (
     input logic rst_n
 );
 
+  import vtnr_pkg::STEER_W;
+
   logic                   tvalid;
   logic                   tready;
   logic            [15:0] tdata;
   logic                   tuser;
   logic                   tlast;
+  logic [STEER_W-1:0] steer;
 
   // Cycle count since time zero. It is updated with a nonblocking assignment
   // so every process woken by the same edge reads the same value.
