@@ -15,7 +15,8 @@ the zero-vector build and those worked through the motion chain, and the
 fourth the review of the tile cache that allocates at post and the cases
 found by random runs with motion and failing reads. The fifth gives the review
 of the spatial filter and of the fine-search centre taken from the coarse cost
-surface.
+surface, and the sixth the rows of the compounding review that its
+verification answers.
 
 The table below lists the findings of the first review.
 
@@ -254,3 +255,28 @@ of the fine-search centre taken from the coarse cost surface.
    fell outside the posted window.                                                         and that the window covers the
                                                                                            warp source
 == =========================================== ======== ================================== ==================================
+
+The table below lists the findings of the review of steered-angle
+compounding that concern its verification. Its rows keep the review's item
+numbers with the prefix R, so they do not clash with the rows above.
+
+=== ========================================== ======== ================================== ==================================
+#   Failing case                               Severity Change                             Cover
+=== ========================================== ======== ================================== ==================================
+R22 K = 3, angles 0, 1, 2: a late write error  major    References are the list frames     ``cmp_write_error_k3``,
+    removes frame t-1 from the list, so frame           within frame distance K - 1, and   ``cmp_write_error_k5`` against the
+    t+1 (angle 0) takes t and t-2 as its two            the index is checked against the   model, each checking that no
+    newest list frames and averages angle 0             newest list frame's index plus its reference repeats an angle or lies
+    twice, and a failure of t itself raises a           frame distance, mod K.             beyond K - 1 and that no angle
+    false angle error.                                                                     error is raised
+R23 K = 3, a block inside angle 0's shadow 4   major    The motion chain matches on        Shadow figure at K = 3 and 5 on
+    sigma deep: the level offset dominates the          level-compensated samples when     the steered phantom (``make
+    residual, the fine and refine searches              compounding, the confidence unit   test-model``), registration inside
+    pick the darkest block within 2 pixels,             tests the compensated SAD, and the and outside the bands reported,
+    the confidence test drops both references,          warp and the mean use raw samples. ``cmp_phantom_*`` checking that no
+    and the bands trigger false scene cuts.                                                frame is a scene cut
+R26 K = 5 with HISTORY_DEPTH 2 left over: the  minor    Availability follows the frame's   ``cmp_history_k5_s323``, ``_s324``
+    references were marked unavailable by               reference list, whose length comes (HISTORY_DEPTH drawn from 1 to 5),
+    history depth, so references 2 to 4 were            from K when compounding.           ``make test-model`` (8x8 runs at
+    dropped and the mean covered two angles.                                               HISTORY_DEPTH 2)
+=== ========================================== ======== ================================== ==================================

@@ -10,6 +10,9 @@ class vtnr_model;
 
   bit          estimators_present        = 1'b0;
   bit          stats_present             = 1'b0;
+  // Cleared to compare with a build whose coarse search has no level
+  // compensation, so that its other differences can be told apart.
+  bit          coarse_level_present      = 1'b1;
   // A tile poisoned by a failed slot carries no read response, so by default
   // it excludes its reference without setting READ_ERR.
   bit          slot_poison_sets_read_err = 1'b0;

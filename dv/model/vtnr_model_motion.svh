@@ -442,7 +442,7 @@
     longint sum_ref = 0;
     int     count = 0;
 
-    if (f.cfg.angles < 2) return 0;
+    if (f.cfg.angles < 2 || !coarse_level_present) return 0;
     foreach (sy[j]) begin
       foreach (sx[i]) begin
         sum_cur += f.dec[sy[j]*dec_w+sx[i]];

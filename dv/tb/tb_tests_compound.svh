@@ -403,6 +403,7 @@ endtask
 task automatic run_compound_test(string name, output bit known);
   known = 1'b1;
   void'($value$plusargs("angles=%d", compound_angles));
+  if ($test$plusargs("coarse_level_off")) model.coarse_level_present = 1'b0;
   case (name)
     "compound_steady":       test_compound_steady(compound_angles);
     "compound_break":        test_compound_break(1'b0);
