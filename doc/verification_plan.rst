@@ -531,3 +531,162 @@ weaknesses of the motion tests.
    ``spatial_changes_s1``) but not bounded, because the specification gives
    no bound. The rule that the filtered output comes from flip-flops is
    checked only as an output that holds between clock edges.
+
+8 Steered-Angle Compounding
+===========================
+
+8.1 Tests
+---------
+
+Compounding is checked against the reference model in every test of
+``dv/tests/compound.list``, pixel for pixel, with the DRAM contents, STATUS,
+the interrupt and the statistics bank as in the other top-level tests. The
+stream source drives the steering index on the start-of-frame beat from a
+value per frame, cycling through K unless a test sets it. Each test also
+checks that no frame takes two references of one angle or a reference beyond
+frame distance K - 1, and that ANGLE_ERR and its interrupt follow the frames
+that the model flags.
+
+The table below maps each compounding feature to its tests.
+
+============================================= =============================================
+Feature                                       Tests
+============================================= =============================================
+Steady state at K = 2, 3, 4 and 5             ``cmp_steady_k2`` to ``cmp_steady_k5``
+Sequence break in mid-stream                  ``cmp_break_k3``, ``cmp_break_k5``
+Index of K or more                            ``cmp_index_high_k2``, ``cmp_index_high_k4``
+Change of K between frames, to and from 1,    ``cmp_k_change`` (K = 3, 1, 5, 2, 1, 4, each
+with the previous frame's tail in flight      set committed in mid-frame)
+Write error on one frame's slot               ``cmp_write_error_k3``, ``cmp_write_error_k5``
+Read error on one angle's reference           ``cmp_read_error_k3``
+Scene cut, flush, size change                 ``cmp_scene_cut_k3``, ``cmp_flush_k3``,
+                                              ``cmp_size_change_k4``
+Malformed frames                              ``cmp_malformed_short_k3``,
+                                              ``cmp_malformed_tuser_k5``,
+                                              ``cmp_malformed_extra_k2``
+Reset in mid-frame, access in the first       ``cmp_reset_k3``
+cycle after reset
+Output TREADY at 70%, held low for longer     ``cmp_stall70_k3``, ``cmp_sink_hold_k5``
+than a line
+64x64 at a search range of 16, K = 5          ``cmp_square64_k5``
+HISTORY_DEPTH 1 to 5 at K = 5                 ``cmp_history_k5_s323``, ``_s324``
+Spatial filter on                             ``cmp_spatial_k3``, ``cmp_spatial_k5``
+Random sets with K, indices and breaks drawn  ``cmp_random_s327`` to ``_s330``
+Steered phantom, no scene cut                 ``cmp_phantom_k3``, ``cmp_phantom_k5``,
+                                              ``cmp_phantom_sub_k3_b8``, ``_k5_b8``
+============================================= =============================================
+
+The model's mean, its choice of references and statistics word 71 are
+checked independently by ``make test-model``. ``dv/scripts/check_model.py``
+runs the model on the steered phantoms of ``dv/tests/cases`` at their own K,
+with 16x16 blocks at HISTORY_DEPTH 5 and 8x8 blocks at HISTORY_DEPTH 2, and
+recomputes every output pixel with NumPy from the model's kept vectors with
+the rounding floor((2S + n) / (2n)).
+
+8.2 Steered phantom
+-------------------
+
+``dv/scripts/make_phantoms.py`` writes four steered sequences of 10-bit
+samples, at K = 3 (136x80 pixels, 8 frames) and K = 5 (184x80 pixels, 12
+frames). Frame n is fired at index n mod K. Each angle has a bright reflector
+16 pixels wide and a band 16 pixels wide behind it, darkened by 12 dB and
+slanted by 0.1 pixel a line per angle step. The reflectors sit 26 pixels
+apart in order of slant, so no pixel outside a reflector is shadowed in more
+than one angle. Only the band of the frame's own angle is drawn.
+
+============== ============================================================
+Sequence       Content
+============== ============================================================
+``steered3``,  Three uniform layers with new Rayleigh speckle per frame,
+``steered5``   moving one whole pixel right per frame
+``steered3_``  Shared smooth texture with 3% noise, moving 0.25 pixel right
+``sub``,       and 0.5 pixel up per frame
+``steered5_``
+``sub``
+============== ============================================================
+
+8.3 Figures
+-----------
+
+The figures are measured by ``make test-model`` on the model, which the block
+must match bit for bit in ``cmp_phantom_*``. They are taken on the frames with
+a full set of K - 1 references, at full weight and a search range of 8, and
+leave out 16 pixels at each frame edge, where warped candidates fall outside
+the frame. The speckle figure is the smallest ratio of input to output
+standard deviation over the uniform layers, away from every reflector and
+band. The shadow figure is the band's depth below the pixels up to 6 pixels
+beside it in the output, over the same depth in the frame that casts it. The
+registration figure counts inner blocks with a vector to t-1 within a quarter
+pixel of the true shift, inside a band (half the block or more) and clear of
+every band and reflector.
+
+The table below gives each figure, its measured value and its limit.
+
+============================================== ========================== ========== ========
+Figure                                         Run of ``make test-model`` Measured   Limit
+============================================== ========================== ========== ========
+Speckle, K = 3                                 ``steered3/steered16``     1.89       1.56
+Speckle, K = 5                                 ``steered5/steered16``     2.38       2.01
+Shadow depth kept, K = 3                       ``steered3/steered16``     0.381      0.417
+Shadow depth kept, K = 5                       ``steered5/steered16``     0.226      0.250
+Registration outside the bands, K = 3, 16x16   ``steered3_sub/steered16`` 21 of 21   Reported
+Registration inside the bands, K = 3, 16x16    ``steered3_sub/steered16`` 0 of 23    Reported
+Registration outside the bands, K = 3, 8x8     ``steered3_sub/steered8``  221 of 370 Reported
+Registration inside the bands, K = 3, 8x8      ``steered3_sub/steered8``  13 of 99   Reported
+Registration outside the bands, K = 5, 16x16   ``steered5_sub/steered16`` 33 of 33   Reported
+Registration inside the bands, K = 5, 16x16    ``steered5_sub/steered16`` 5 of 33    Reported
+Registration outside the bands, K = 5, 8x8     ``steered5_sub/steered8``  433 of 567 Reported
+Registration inside the bands, K = 5, 8x8      ``steered5_sub/steered8``  42 of 155  Reported
+============================================== ========================== ========== ========
+
+The throughput and latency runs of section 5 are repeated at K = 3 and 5 with
+the filter off, in ``cmp_tput_512x512_b16_k3``, ``_b8_k3``, ``_b16_k5``,
+``_b8_k5``, ``cmp_tput_2048x128_b16_k3`` and ``_b8_k5``, against the limits
+of section 5.
+
+8.4 Cover points
+----------------
+
+The covergroups ``cg_compound``, ``cg_mean`` and ``cg_offset`` of
+``dv/tb/vtnr_coverage.svh`` are sampled from the model's record of every
+frame compared. The table below lists them.
+
+====================================== ==================================== ================================================
+Cover point                            Reached by                           Measured by
+====================================== ==================================== ================================================
+Every K                                ``cmp_steady_*``, ``cmp_k_change``   Bins ``k1`` to ``k5`` of ``cp_angles``
+Every kind of break at K of 2 or more  ``cmp_break_*``,                     Bins of ``cp_event`` crossed with K:
+                                       ``cmp_index_high_*``,                in step, sequence break, index of K or more,
+                                       ``cmp_k_change``, ``cmp_random_*``   change of K
+Every count n of the mean              ``cmp_steady_*``, ``cmp_read_error`` Bins ``n1`` to ``n5`` of ``cg_mean``
+                                       ``_k3``
+Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins of ``cg_offset`` (fine and composer
+                                                                            offsets)
+====================================== ==================================== ================================================
+
+8.5 Known issues
+----------------
+
+1. The figures are measured on the model. The block's outputs on the same
+   phantoms are compared with the model in ``cmp_phantom_*``, so they hold
+   for the block only where those tests pass.
+2. The coarse search of the present RTL has no level compensation, so every
+   compounding test differs from the model at K of 2 or more. The plusarg
+   ``+coarse_level_off`` clears the model's coarse offsets and nothing else.
+   With it, ``cmp_steady_k2`` to ``_k5``, ``cmp_break_k3``,
+   ``cmp_index_high_k2``, ``cmp_k_change``, ``cmp_write_error_k3``,
+   ``_k5``, ``cmp_read_error_k3``, ``cmp_history_k5_s323`` and
+   ``cmp_phantom_k3`` pass on the RTL of the sequencer, the fine and composer
+   compensation and the mean, and ``cmp_random_s327`` fails on a malformed
+   frame after a commit of a new size. The other compounding tests were not
+   run on that RTL. The failures are listed in ``dv/tests/known_issues.txt``.
+3. A block or coarse support that crosses a band's edge holds an edge that
+   the other angles lack, and the coarse support of 8x8 blocks is wider than
+   the block. Level compensation removes a uniform offset only, so most
+   blocks inside a band register to a wrong vector (0 of 23 at 16x16 and 13
+   of 99 at 8x8 for K = 3, section 8.3). Their references are still of other
+   angles, so the shadow is still filled, and the shadow figure is met.
+4. ``cg_offset`` samples the fine and composer offsets, and the coarse
+   offsets per candidate are not sampled.
+5. Statistics word 71 holds K in bits 6:4 at every K, so it reads 0x10 with
+   K = 1 where release 1.1 read zero.
