@@ -676,10 +676,17 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
    With it, ``cmp_steady_k2`` to ``_k5``, ``cmp_break_k3``,
    ``cmp_index_high_k2``, ``cmp_k_change``, ``cmp_write_error_k3``,
    ``_k5``, ``cmp_read_error_k3``, ``cmp_history_k5_s323`` and
-   ``cmp_phantom_k3`` pass on the RTL of the sequencer, the fine and composer
+   ``cmp_phantom_k3``, ``cmp_phantom_k5``, ``cmp_square64_k5`` and
+   ``cmp_spatial_k3`` pass on the RTL of the sequencer, the fine and composer
    compensation and the mean, and ``cmp_random_s327`` fails on a malformed
-   frame after a commit of a new size. The other compounding tests were not
-   run on that RTL. The failures are listed in ``dv/tests/known_issues.txt``.
+   frame after a commit of a new size. The other compounding tests, the
+   throughput runs among them, were not run on that RTL. The failures are
+   listed in ``dv/tests/known_issues.txt``.
+6. A scene cut to a scene that differs mostly in level is not declared while
+   compounding, because the confidence test sees the compensated SAD. At K =
+   3 the model and the block declare no cut on frame 3 of ``scene_cut.hex``
+   (about 26 dB darker), so ``cmp_scene_cut_k3``, which keeps the release 1.1
+   expectation, fails and is listed.
 3. A block or coarse support that crosses a band's edge holds an edge that
    the other angles lack, and the coarse support of 8x8 blocks is wider than
    the block. Level compensation removes a uniform offset only, so most
