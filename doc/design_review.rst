@@ -256,21 +256,38 @@ of the fine-search centre taken from the coarse cost surface.
                                                                                            warp source
 == =========================================== ======== ================================== ==================================
 
-The table below lists the findings of the review of the coarse prediction and
-of steered-angle compounding.
+The table below lists the findings of the review of the coarse prediction
+from the block row above and of steered-angle compounding. Its rows keep the
+review's item numbers with the prefix R, so they do not clash with the rows above.
 
-== =========================================== ======== ================================== ==================================
-#  Failing case                                Severity Change                             Cover
-== =========================================== ======== ================================== ==================================
-49 At 8x8 the left-neighbour loop of the new   minor    The budget row is 41 + Pc cycles   ``top_tput_512x512_b8``,
-   predictor (band read, differences, adder             with Pc at most 16 at 8x8. The     ``top_tput_2048x128_b8`` (1.25
-   tree, penalty, compare, median) takes about          SADs are computed into a double-   cycles per pixel at the reset
-   10 stages, so a block takes about 51 of its          buffered table ahead of the loop,  PENALTY). The coarse unit test
-   57 cycles where the budget row showed 41.            which holds only the penalty add,  of cycles per block is not yet in
-                                                        compare and median.                the suite.
-50 With the 8 x 4 support an 8x8 SAD sums 32   minor    The penalty is scaled by the       ``top_motion_accuracy_b16``,
-   samples and a 16x16 SAD 16, so one penalty           support's sample count over 16 as  ``_b8``, ``_zoom_b16``,
-   weighs twice as much at 16x16, and a value           well as by depth (specification    ``_zoom_b8`` at the reset PENALTY,
-   tuned for 8x8 over-smooths 16x16.                    8.2).                              ``model_phantoms``,
+=== ========================================== ======== ================================== ==================================
+#   Failing case                               Severity Change                             Cover
+=== ========================================== ======== ================================== ==================================
+R22 K = 3, angles 0, 1, 2: a late write error  major    References are the list frames     ``cmp_write_error_k3``,
+    removes frame t-1 from the list, so frame           within frame distance K - 1, and   ``cmp_write_error_k5`` against the
+    t+1 (angle 0) takes t and t-2 as its two            the index is checked against the   model, each checking that no
+    newest list frames and averages angle 0             newest list frame's index plus its reference repeats an angle or lies
+    twice, and a failure of t itself raises a           frame distance, mod K.             beyond K - 1 and that no angle
+    false angle error.                                                                     error is raised
+R23 K = 3, a block inside angle 0's shadow 4   major    The motion chain matches on        Shadow figure at K = 3 and 5 on
+    sigma deep: the level offset dominates the          level-compensated samples when     the steered phantom (``make
+    residual, the fine and refine searches              compounding, the confidence unit   test-model``), registration inside
+    pick the darkest block within 2 pixels,             tests the compensated SAD, and the and outside the bands reported,
+    the confidence test drops both references,          warp and the mean use raw samples. ``cmp_phantom_*`` checking that no
+    and the bands trigger false scene cuts.                                                frame is a scene cut
+R24 At 8x8 the left-neighbour loop of the new  minor    The budget row is 41 + Pc cycles   ``coarse_rate_b8``, ``coarse_rate_b16``
+    predictor (band read, differences, adder            with Pc at most 16 at 8x8. The     and their K = 3 runs (cycles per
+    tree, penalty, compare, median) takes               SADs are computed into a double-   block against 0.9 x B x B),
+    about 10 stages, so a block takes about 51          buffered table ahead of the loop,  ``top_tput_512x512_b8``,
+    of its 57 cycles where the budget row               which holds only the penalty add,  ``top_tput_2048x128_b8``
+    showed 41.                                          compare and median.
+R25 With the 8 x 4 support an 8x8 SAD sums 32  minor    The penalty is scaled by the       ``top_motion_accuracy_b16``,
+    samples and a 16x16 SAD 16, so one penalty          support's sample count over 16 as  ``_b8``, ``_zoom_b16``,
+    weighs twice as much at 16x16, and a value          well as by depth (specification    ``_zoom_b8`` at the reset PENALTY,
+    tuned for 8x8 over-smooths 16x16.                   8.2).                              ``model_phantoms``,
                                                                                            ``make penalty-sweep``
-== =========================================== ======== ================================== ==================================
+R26 K = 5 with HISTORY_DEPTH 2 left over: the  minor    Availability follows the frame's   ``cmp_history_k5_s323``, ``_s324``
+    references were marked unavailable by               reference list, whose length comes (HISTORY_DEPTH drawn from 1 to 5),
+    history depth, so references 2 to 4 were            from K when compounding.           ``make test-model`` (8x8 runs at
+    dropped and the mean covered two angles.                                               HISTORY_DEPTH 2)
+=== ========================================== ======== ================================== ==================================

@@ -4,11 +4,11 @@
 
 class vtnr_stream_source;
 
-  typedef logic [2:0] steer_t;
-
   virtual vtnr_axis_if vif;
   beat_t               beats      [$];
-  steer_t              steers     [$];  // steering index of each queued beat's frame
+  int unsigned         steers     [$];
+  int unsigned         frame_steer     = 0;  // steering index of the frames pushed next
+  int unsigned         steer_cycle     = 0;  // K, advancing frame_steer per frame when set
   int unsigned         gap_percent     = 0;
   bit                  paused          = 1'b0;
   longint unsigned     beats_sent      = 0;
@@ -17,12 +17,12 @@ class vtnr_stream_source;
     this.vif = vif;
   endfunction
 
-  // The steering index is driven on TUSER beats only, and 0 elsewhere.
-  function void push(beat_queue_t frame, steer_t steer = '0);
+  function void push(beat_queue_t frame);
     foreach (frame[i]) begin
       beats.push_back(frame[i]);
-      steers.push_back(steer);
+      steers.push_back(frame[i].user ? frame_steer : 0);
     end
+    if (steer_cycle != 0) frame_steer = (frame_steer + 1) % steer_cycle;
   endfunction
 
   function bit presenting();
@@ -47,29 +47,27 @@ class vtnr_stream_source;
     vif.tlast  <= 1'b0;
   endfunction
 
-  function void drive(beat_t beat, steer_t steer);
+  function void drive(beat_t beat, int unsigned steer);
     vif.tvalid <= 1'b1;
     vif.tdata  <= beat.data;
     vif.tuser  <= beat.user;
-    vif.steer  <= beat.user ? steer : '0;
     vif.tlast  <= beat.last;
+    vif.steer  <= beat.user ? 3'(steer) : '0;
   endfunction
 
   task run();
     vif.tvalid <= 1'b0;
     vif.tdata  <= '0;
     vif.tuser  <= 1'b0;
-    vif.steer  <= '0;
     vif.tlast  <= 1'b0;
+    vif.steer  <= '0;
     forever begin
       @(posedge vif.clk);
 
       // beat taken at this edge
       if (vif.tvalid === 1'b1 && vif.tready === 1'b1 && vif.rst_n === 1'b1) begin
-        if (beats.size() > 0) begin
-          void'(beats.pop_front());
-          void'(steers.pop_front());
-        end
+        if (beats.size() > 0) void'(beats.pop_front());
+        if (steers.size() > 0) void'(steers.pop_front());
         beats_sent++;
         vif.tvalid <= 1'b0;
       end else if (vif.tvalid === 1'b1) begin

@@ -87,6 +87,11 @@ class vtnr_tb_cfg;
   static int          spatial_seed                = 0;
   static bit          spatial_seeded              = 1'b0;
 
+  // K is set by the compounding tests, never drawn with the rest, so the sets
+  // of every other test are those of release 1.1 for the same seed.
+  static int unsigned default_angles              = 1;
+  int unsigned        angles                      = default_angles;
+
   // Each set of bases is placed in its own 64 GB area of the address space,
   // so frames written under an earlier set are never overwritten by a later one.
   int unsigned        area                        = 0;
@@ -295,6 +300,7 @@ class vtnr_tb_cfg;
     other.sp_strength  = sp_strength;
     other.sp_threshold = sp_threshold;
     other.sp_gain      = sp_gain;
+    other.angles       = angles;
     other.slot_gap     = slot_gap;
     other.area_offset  = area_offset;
     other.area         = area;
@@ -344,7 +350,7 @@ class vtnr_tb_cfg;
     return $sformatf(
         {
           "%0dx%0d depth=%0d block=%0d range=%0d history=%0d excl=%0d cut=%0d ",
-          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d"
+          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d angles=%0d"
         },
         width,
         height,
@@ -359,7 +365,8 @@ class vtnr_tb_cfg;
         sp_enable,
         sp_strength,
         sp_threshold,
-        sp_gain
+        sp_gain,
+        angles
     );
   endfunction
 
@@ -368,7 +375,7 @@ class vtnr_tb_cfg;
     return $sformatf(
         {
           "%0dx%0d depth_code=%0d block=%0d range=%0d history=%0d excl=%0d cut=%0d ",
-          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d"
+          "penalty=%0d weight=%0d spatial=%0b strength=%0d threshold=%0d gain=%0d angles=%0d"
         },
         cfg.width,
         cfg.height,
@@ -383,7 +390,8 @@ class vtnr_tb_cfg;
         cfg.sp_enable,
         cfg.sp_strength,
         cfg.sp_threshold,
-        cfg.sp_gain
+        cfg.sp_gain,
+        cfg.angles
     );
   endfunction
 
