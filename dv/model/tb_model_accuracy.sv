@@ -21,7 +21,7 @@ module tb_model_accuracy;
   int unsigned cycles = 0;
   int unsigned seed = 1;
   real         noise_sigma = 2.0;
-  int unsigned penalty = 0;
+  int unsigned penalty = vtnr_pkg::PENALTY_RESET;
   int unsigned columns = 8;
   int unsigned errors = 0;
 

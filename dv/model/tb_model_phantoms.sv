@@ -14,7 +14,7 @@ module tb_model_phantoms;
 
   logic        clk = 1'b0;
   int unsigned cycles = 0;
-  int unsigned penalty = 0;
+  int unsigned penalty = vtnr_pkg::PENALTY_RESET;
   int unsigned columns = 8;
   int unsigned errors = 0;
 
