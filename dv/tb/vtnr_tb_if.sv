@@ -15,7 +15,6 @@ interface vtnr_axis_if (
   logic                   tuser;
   logic [STEER_W-1:0]     steer;
   logic                   tlast;
-  logic [STEER_W-1:0] steer;
 
   // Cycle count since time zero. It is updated with a nonblocking assignment
   // so every process woken by the same edge reads the same value.
