@@ -491,6 +491,14 @@ f_ref_not_own        no holding context references its own slot
 f_alloc_unreferenced no slot is allocated while a holding context references it
 f_alloc_unowned      no slot is allocated while another valid context owns it
 f_alloc_free         the slot ring is asked to allocate only free slots
+f_sequence           with K of 2 or more, a grant has fewer than K references,
+                     and the index of the list frame at distance k + 1 plus
+                     k + 1 equals the new frame's index, mod K
+f_steer_distinct     with K of 2 or more, no two references of a grant share a
+                     steering index
+f_single_angle       with K = 1, a grant takes the references of HISTORY alone
+                     and never drops the frame for its index
+f_angle_event        ANGLE_ERR is raised only with K of 2 or more
 ==================== ==========================================================
 
 ``f_alloc_free`` discharges the assumption of the slot ring proof that only

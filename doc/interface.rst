@@ -752,7 +752,8 @@ Word      Content
 68        Mean v1, x in bits 15:0, y in bits 31:16, signed quarter pixels
 69        Bit 0 scene cut, bits 31:16 frame number
 70        Blocks counted in the histogram and the mean
-71        Bits 2:0 steering index, bits 6:4 ANGLES of the frame
+71        Bits 2:0 steering index, bits 6:4 ANGLES of the frame, zero
+          when ANGLES is 1
 72 to 255 Zero
 ========= ========================================================
 

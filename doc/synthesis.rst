@@ -93,15 +93,19 @@ Liberty file.
 -------------
 
 The table below lists the arrays over 4,096 bits and the macros they map to
-in the full build, counted in the netlist of ``make synth``.
+in the full build, counted in the netlist of ``make synth`` of release 1.1.
+The coarse estimator's two arrays have since moved into its load stage, as
+the paths give them, and its new row store of 512 entries of 8 bits is built
+from flip-flops. ``make synth`` has not been run on the RTL of the coarse
+prediction and of compounding.
 
 ================================================== ==================== =======
 Instance                                           Macro                Macros
 ================================================== ==================== =======
 ``u_linebuf.u_ram``                                fakeram7_256x256     48
 ``u_cache.g_ref[*].u_ref_cache.g_bank[*].u_bank``  fakeram7_256x256     16
-``u_coarse.u_band.u_ram``                          fakeregfile_64x64    64
-``u_coarse.u_cur.u_ram``                           fakeregfile_64x64    64
+``u_coarse.u_load.u_band.u_ram``                   fakeregfile_64x64    64
+``u_coarse.u_load.u_cur.u_ram``                    fakeregfile_64x64    64
 ``u_composer.u_band.g_bank[*].u_ram``              fakeregfile_64x64    64
 ``u_input.u_dec.u_acc_ram``                        fakeregfile_32x46    32
 ``u_input.u_bsum.u_out.u_ram``                     fakeregfile_32x46    32

@@ -275,6 +275,7 @@ module vtnr_stats
   logic [ FRAME_W-1:0]              read_frame_r;
   logic [ STEER_W-1:0]              read_steer_r;
   logic [ANGLES_W-1:0]              read_angles_r;
+  logic [        31:0]              angle_word;
   logic                             event_r;
 
   assign swap = div_busy_r && (div_step_r == STEP_W'(1));
@@ -336,6 +337,10 @@ module vtnr_stats
   logic [31:0] word;
   logic [31:0] rdata_r;
 
+  // frame's steering index and K, zero with one angle
+  assign angle_word = (read_angles_r < ANGLES_W'(2)) ? '0 :
+                      {25'd0, read_angles_r, 1'b0, read_steer_r};
+
   always_comb begin
     word = '0;
     if (i_addr < 8'(BINS)) begin
@@ -348,7 +353,7 @@ module vtnr_stats
         WORD_MEAN:    word = read_mean_r;
         WORD_FRAME:   word = {read_frame_r, 15'd0, read_cut_r};
         WORD_COUNTED: word = 32'(read_count_r);
-        WORD_ANGLE:   word = {25'd0, read_angles_r, 1'b0, read_steer_r};
+        WORD_ANGLE:   word = angle_word;
         default:      word = '0;
       endcase
     end

@@ -1167,8 +1167,10 @@ class vtnr_model;
       f.stats[69][0]     = f.scene_cut;
       f.stats[69][31:16] = 16'(f.frame_num);
       f.stats[70]        = counted;
-      f.stats[71][2:0]   = 3'(f.steer);
-      f.stats[71][6:4]   = 3'(f.cfg.angles);
+      if (f.cfg.angles >= 2) begin
+        f.stats[71][2:0] = 3'(f.steer);
+        f.stats[71][6:4] = 3'(f.cfg.angles);
+      end
     end
   endfunction
 
