@@ -371,7 +371,7 @@ def expected_motion_run(header, phantom):
         stats[64:68] = [np.sum((valids & ~keeps) >> k & 1) for k in range(4)]
         stats[68] = sum((int(np.trunc(vectors[:, 0, i].sum() / counted)) & 0xFFFF) << 16 * i
                         for i in (0, 1)) if counted else 0
-        stats[69:72] = int(scene) | (n & 0xFFFF) << 16, counted, 1 << 4
+        stats[69:72] = int(scene) | (n & 0xFFFF) << 16, counted, 0
         read_err = failed[0] >= 0 or not prev_cut and max(failed) >= 0
         results.append({"out": out, "vectors": vectors, "sad": sads, "keep": keeps, "valid": valids,
                         "dev": devs, "scene": scene, "stats": stats, "refs": num_refs,
