@@ -117,6 +117,15 @@ m52 - m55 ``vtnr_spatial.sv``, ``_ctrl``, ``_shape``, ``_window``,     ``spatial
 m56, m57  ``vtnr_emitter.sv``, ``--lines 173:253`` (read requests)     ``top_random_s11``
 m58       ``vtnr_input.sv``, ``--lines 232:232 --classes control``     ``input_inflight_b8``
 m59       ``vtnr_input.sv``, ``--lines 516:528 --classes data``        ``top_slow_write``
+m60, m61  ``--prune``, replacing m35 and m44, whose lines left           ``coarse_random_s1``
+          ``vtnr_coarse.sv``
+m62, m63  ``vtnr_coarse_select.sv`` (prediction, penalty, row store)   ``coarse_narrow_b16_s29``
+m64, m65  ``vtnr_coarse_search.sv`` (8 x 4 support, zero-mean SAD)     ``coarse_level_k3_b16_s46``
+m66, m67  ``vtnr_fine_load.sv``, ``--lines 429:500`` (level offset)    ``fine_level_s21``
+m68, m69  ``vtnr_composer_load.sv``, ``--lines 335:400`` (offsets)     ``composer_level8_s31``,
+                                                                       ``composer_level_k1``
+m70, m71  ``vtnr_seq.sv``, ``--lines 253:520`` (steered sequence)      ``seq_angles_random_s51``
+m72, m73  ``vtnr_median.sv``, ``--lines 116:328`` (mean path)          ``median_mixed_s47``
 ========= ============================================================ =========================
 
 3 Table
@@ -225,8 +234,14 @@ not build by ``run.py --prune``.
 5 Results
 =========
 
+The rows ``m60`` to ``m73`` of the coarse prediction and of compounding
+were run on their own with ``run.py --only`` on this RTL, and all 14 were
+killed, six by the assertions of the changed modules. m69 (the composer's
+offset forced to all ones outside compounding) survived
+``composer_level8_s31``, which runs with compounding only, and is killed by
+``composer_level_k1`` (assertion ``a_offset_k1``), which its row now names.
 The rows ``m50`` to ``m59`` were run on their own with ``run.py --only`` on
-this RTL. Eight were killed, most by the assertions of the changed modules.
+release 1.1's RTL. Eight were killed, most by the assertions of the changed modules.
 m52 survived and is waived as equivalent: it sets the reset value of the
 spatial filter's ``wr_row_r``, which is read only while ``wr_busy_r`` is set,
 and the start of frame that sets ``wr_busy_r`` loads it with zero. m59 (the

@@ -699,16 +699,16 @@ Figure                                         Run of ``make test-model`` Measur
 ============================================== ========================== ========== ========
 Speckle, K = 3                                 ``steered3/steered16``     1.89       1.56
 Speckle, K = 5                                 ``steered5/steered16``     2.38       2.01
-Shadow depth kept, K = 3                       ``steered3/steered16``     0.381      0.417
-Shadow depth kept, K = 5                       ``steered5/steered16``     0.226      0.250
+Shadow depth kept, K = 3                       ``steered3/steered16``     0.368      0.417
+Shadow depth kept, K = 5                       ``steered5/steered16``     0.217      0.250
 Registration outside the bands, K = 3, 16x16   ``steered3_sub/steered16`` 21 of 21   Reported
 Registration inside the bands, K = 3, 16x16    ``steered3_sub/steered16`` 0 of 23    Reported
-Registration outside the bands, K = 3, 8x8     ``steered3_sub/steered8``  221 of 370 Reported
-Registration inside the bands, K = 3, 8x8      ``steered3_sub/steered8``  13 of 99   Reported
+Registration outside the bands, K = 3, 8x8     ``steered3_sub/steered8``  174 of 370 Reported
+Registration inside the bands, K = 3, 8x8      ``steered3_sub/steered8``  5 of 99    Reported
 Registration outside the bands, K = 5, 16x16   ``steered5_sub/steered16`` 33 of 33   Reported
 Registration inside the bands, K = 5, 16x16    ``steered5_sub/steered16`` 5 of 33    Reported
-Registration outside the bands, K = 5, 8x8     ``steered5_sub/steered8``  433 of 567 Reported
-Registration inside the bands, K = 5, 8x8      ``steered5_sub/steered8``  42 of 155  Reported
+Registration outside the bands, K = 5, 8x8     ``steered5_sub/steered8``  365 of 567 Reported
+Registration inside the bands, K = 5, 8x8      ``steered5_sub/steered8``  13 of 155  Reported
 ============================================== ========================== ========== ========
 
 The throughput and latency runs of section 5 are repeated at K = 3 and 5 with
@@ -762,7 +762,7 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
 3. A block or coarse support that crosses a band's edge holds an edge that
    the other angles lack, and the coarse support of 8x8 blocks is wider than
    the block. Level compensation removes a uniform offset only, so most
-   blocks inside a band register to a wrong vector (0 of 23 at 16x16 and 13
+   blocks inside a band register to a wrong vector (0 of 23 at 16x16 and 5
    of 99 at 8x8 for K = 3, section 8.3). Their references are still of other
    angles, so the shadow is still filled, and the shadow figure is met.
 4. ``cg_offset`` samples the fine and composer offsets, and the coarse
