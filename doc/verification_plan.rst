@@ -742,30 +742,24 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
 1. The figures are measured on the model. The block's outputs on the same
    phantoms are compared with the model in ``cmp_phantom_*``, so they hold
    for the block only where those tests pass.
-2. The coarse search of the present RTL has no level compensation, so every
-   compounding test differs from the model at K of 2 or more. The plusarg
-   ``+coarse_level_off`` clears the model's coarse offsets and nothing else.
-   With it, ``cmp_steady_k2`` to ``_k5``, ``cmp_break_k3``,
-   ``cmp_index_high_k2``, ``cmp_k_change``, ``cmp_write_error_k3``,
-   ``_k5``, ``cmp_read_error_k3``, ``cmp_history_k5_s323`` and
-   ``cmp_phantom_k3``, ``cmp_phantom_k5``, ``cmp_square64_k5`` and
-   ``cmp_spatial_k3`` pass on the RTL of the sequencer, the fine and composer
-   compensation and the mean, and ``cmp_random_s327`` fails on a malformed
-   frame after a commit of a new size. The other compounding tests, the
-   throughput runs among them, were not run on that RTL. The failures are
-   listed in ``dv/tests/known_issues.txt``.
-6. A scene cut to a scene that differs mostly in level is not declared while
+2. Eight compounding tests fail on this build and are listed in
+   ``dv/tests/known_issues.txt`` with their first differences: five where
+   the block's vectors differ from the model's on a few blocks, most of them
+   in the last block row or column (``cmp_flush_k3``,
+   ``cmp_malformed_short_k3``, ``cmp_malformed_tuser_k5``,
+   ``cmp_sink_hold_k5``, ``cmp_size_change_k4``), ``cmp_reset_k3``, and
+   ``cmp_random_s327`` and ``_s329``, whose test writes a register set while
+   a start of frame waits for its slot, which the model cannot follow.
+3. A scene cut to a scene that differs mostly in level is not declared while
    compounding, because the confidence test sees the compensated SAD. At K =
    3 the model and the block declare no cut on frame 3 of ``scene_cut.hex``
    (about 26 dB darker), so ``cmp_scene_cut_k3``, which keeps the release 1.1
    expectation, fails and is listed.
-3. A block or coarse support that crosses a band's edge holds an edge that
+4. A block or coarse support that crosses a band's edge holds an edge that
    the other angles lack, and the coarse support of 8x8 blocks is wider than
    the block. Level compensation removes a uniform offset only, so most
    blocks inside a band register to a wrong vector (0 of 23 at 16x16 and 5
    of 99 at 8x8 for K = 3, section 8.3). Their references are still of other
    angles, so the shadow is still filled, and the shadow figure is met.
-4. ``cg_offset`` samples the fine and composer offsets, and the coarse
+5. ``cg_offset`` samples the fine and composer offsets, and the coarse
    offsets per candidate are not sampled.
-5. Statistics word 71 holds K in bits 6:4 at every K, so it reads 0x10 with
-   K = 1 where release 1.1 read zero.
