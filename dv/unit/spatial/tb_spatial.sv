@@ -33,6 +33,9 @@ module tb_spatial;
   localparam int unsigned WATCHDOG_CYCLES = 40_000;
   localparam int unsigned RESET_CYCLES = 3;
   localparam int unsigned MAX_ERRORS_SHOWN = 12;
+  // A run that has gone this far wrong stops, so that a fault that keeps
+  // pixels moving ends in a verdict instead of running on.
+  localparam int unsigned MAX_ERRORS = 1000;
 
   typedef enum int {
     CONTENT_BAND,
@@ -416,6 +419,10 @@ module tb_spatial;
       errors++;
       if (errors <= MAX_ERRORS_SHOWN)
         $display("ERROR %s seed %0d cycle %0d: %s", test, seed, cycle, what);
+      if (errors >= MAX_ERRORS) begin
+        $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycle);
+        $fatal(1, "error limit reached");
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -738,7 +745,10 @@ module tb_spatial;
         last_progress = cycle;
       end
 
-      if (hold_left > 0 || idle_left > 0) last_progress = cycle;
+      // Cycles in which the bench itself holds the output or idles the input
+      // are left out of the count, but do not restart it: a unit that never
+      // takes a pixel must still trip the watchdog while holds recur.
+      if ((hold_left > 0 || idle_left > 0) && last_progress < cycle) last_progress++;
       if (cycle - last_progress > WATCHDOG_CYCLES)
         $fatal(1, "watchdog: no pixel moved for %0d cycles, %0d frames outstanding, %0d planned",
                WATCHDOG_CYCLES, live.size(), plan.size());
