@@ -98,12 +98,16 @@ gate:
 # which the compiler cache (where installed) compiles once.
 TEST_CACHE ?= $(shell command -v ccache)
 
+# The throughput runs repeat the configurations of shorter tests at large
+# frames, so they run on a bench built without coverage and are left out of it.
+TEST_PLAIN ?= ^(top|cmp)_tput_
+
 test: test-model test-sw test-sim
 
 test-sim:
 	OBJCACHE=$(TEST_CACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache \
 	  $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build-dir $(BUILD)/sim --coverage \
-	  --four-state "$(SIM4_CMD)" --random-start "$(SIM4_RANDOM_START)"
+	  --plain '$(TEST_PLAIN)' --four-state "$(SIM4_CMD)" --random-start "$(SIM4_RANDOM_START)"
 
 test-four-state:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build-dir $(BUILD)/sim4 --lists '' \

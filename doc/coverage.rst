@@ -7,9 +7,11 @@ Villach-TNR Code Coverage
 
 Coverage of the block is taken from the simulator's own coverage tool
 (``verilator_coverage``) over every test of the two-state lists
-(``dv/tests/*.list``) except the throughput runs (``top_tput_*``), which run
-the configurations of shorter tests on frames of 512x512 and 2048x128 and are
-left out by ``COVERAGE_FILTER``. ``make test`` builds every bench with line
+(``dv/tests/*.list``) except the throughput runs (``top_tput_*`` and
+``cmp_tput_*``), which run the configurations of shorter tests on frames of
+512x512 and 2048x128 and are left out by ``COVERAGE_FILTER``. ``make test``
+runs them on a second build of the top-level testbench without coverage
+(``TEST_PLAIN``), which runs about a fifth faster, and builds every bench with line
 coverage, which also gives the branch points, and with user coverage, which
 records the covergroups of the top-level, tile cache and spatial filter
 testbenches, and

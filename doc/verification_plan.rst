@@ -543,7 +543,7 @@ numbers of reads and writes outstanding and fails only when they exceed 32
 and 16, so reaching those numbers is not checked.
 
 ``make coverage`` runs every listed test except the throughput runs
-(``top_tput_*``), which ``COVERAGE_FILTER`` in ``dv/coverage/coverage.mk``
+(``top_tput_*`` and ``cmp_tput_*``), which ``COVERAGE_FILTER`` in ``dv/coverage/coverage.mk``
 leaves out. It fails when a bin has no hit, unless the bin is listed with its
 reason in ``dv/coverage/unhit_bins.txt``. A listed bin is reported and does
 not fail the run, a listed bin that is hit is reported so that its line can

@@ -5,8 +5,9 @@
 COVERAGE_DIR      := dv/coverage
 COVERAGE_JOBS     ?= $(JOBS)
 COVERAGE_PLUSARGS ?=
-# The throughput runs repeat configurations of shorter tests at large frames.
-COVERAGE_FILTER   ?= ^(?!top_tput_)
+# The throughput runs repeat configurations of shorter tests at large frames
+# and run without coverage in make test.
+COVERAGE_FILTER   ?= ^(?!(top|cmp)_tput_)
 
 .PHONY: coverage
 

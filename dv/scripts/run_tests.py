@@ -17,7 +17,8 @@ leaves out the other lists.
 
 With --coverage the benches are built with line and user coverage and every
 test writes its own data file, which the coverage run can take instead of
-running the test again.
+running the test again. Tests named by --plain are left out of coverage: they
+run on a second build of their bench without it, which runs faster.
 """
 
 import argparse
@@ -80,10 +81,16 @@ def build_key(flist, top):
     return re.sub(r"[^A-Za-z0-9_]", "_", f"{flist}_{top}")
 
 
-def build(flist, top, build_dir, jobs, extra):
-    obj = build_dir / build_key(flist, top)
+# The C++ of the largest bench is compiled for speed (OPT_FAST), which takes
+# longer to build and about a third less time to run.
+def build(flist, top, plain, build_dir, jobs, extra, fast=False):
+    obj = build_dir / (build_key(flist, top) + ("_plain" if plain else ""))
+    if plain:
+        extra = [flag for flag in extra if flag not in COVERAGE_FLAGS]
     obj.mkdir(parents=True, exist_ok=True)
     log = obj / "build.log"
+    if fast:
+        extra = [*extra, "--MAKEFLAGS", "OPT_FAST=-O2"]
     cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(jobs),
            "--top-module", top, "-f", flist, "-Mdir", str(obj)]
     with log.open("w") as out:
@@ -153,22 +160,26 @@ def binary_stamp(binary):
 # The benches and runs share the jobs. The ready task that heads the longest
 # chain of work goes first, a build with its longest test, so the top-level
 # bench builds first and its long runs start as soon as it is done. The bench
-# with the most tests gets every job for its build, the others build with one.
+# with the most tests gets every job for its builds, the others build with one.
 # With data_dir each run writes its coverage data there, and with reuse a run
 # whose record matches the command and the binary is taken as it stands.
 def schedule(tests, build_dir, log_dir, jobs, timeout, flags, data_dir=None, reuse=False,
-             plain_runs=()):
+             plain_runs=(), plain=""):
     seconds = read_seconds(build_dir)
     benches = {}
     for test in tests:
-        benches.setdefault((test[1], test[2]), []).append(test)
+        uncovered = bool(plain) and re.search(plain, test[0]) is not None
+        benches.setdefault((test[1], test[2], uncovered), []).append(test)
     largest = max(benches, key=lambda bench: len(benches[bench]), default=None)
+
+    def bench_key(bench):
+        return build_key(bench[0], bench[1]) + ("_plain" if bench[2] else "")
 
     def estimate(name, bench):
         known = [seconds[test[0]] for test in benches[bench] if test[0] in seconds]
         return seconds.get(name, statistics.median(known) if known else 60.0)
 
-    ready = [((seconds.get(build_key(*bench), 120.0)
+    ready = [((seconds.get(bench_key(bench), 120.0)
                + max(estimate(test[0], bench) for test in benches[bench]), len(benches[bench])),
               "build", bench)
              for bench in benches]
@@ -181,8 +192,9 @@ def schedule(tests, build_dir, log_dir, jobs, timeout, flags, data_dir=None, reu
             while ready and len(running) < jobs:
                 _, kind, item = ready.pop()
                 if kind == "build":
-                    future = pool.submit(build, *item, build_dir,
-                                         jobs if item == largest else 1, flags)
+                    main_bench = item[:2] == largest[:2]
+                    future = pool.submit(build, *item, build_dir, jobs if main_bench else 1,
+                                         flags, main_bench)
                 else:
                     future = pool.submit(run, item[0], item[1], log_dir, timeout)
                 running[future] = (kind, item, time.time())
@@ -201,9 +213,10 @@ def schedule(tests, build_dir, log_dir, jobs, timeout, flags, data_dir=None, reu
                 ok, binary, log = future.result()
                 if ok:
                     # A build with nothing to do keeps the time of the last full one.
-                    key = build_key(*item)
+                    key = bench_key(item)
                     measured[key] = max(time.time() - start, seconds.get(key, 0.0))
-                    print(f"built {item[1]} in {time.time() - start:.0f} s")
+                    print(f"built {item[1]}{' without coverage' if item[2] else ''}"
+                          f" in {time.time() - start:.0f} s")
                 else:
                     build_failed(item, log)
                     failed_builds.append(item)
@@ -213,7 +226,7 @@ def schedule(tests, build_dir, log_dir, jobs, timeout, flags, data_dir=None, reu
                 for name, _, _, plusargs in benches[item]:
                     command = [str(binary), "+verilator+rand+reset+2", *plusargs]
                     data = None
-                    if data_dir:
+                    if data_dir and not item[2]:
                         data = data_dir / f"{name}.dat"
                         command.append(f"+verilator+coverage+file+{data}")
                         record = read_stamp(data, command, stamp, timeout) if reuse else None
@@ -265,6 +278,8 @@ def main():
                         help="plusarg added to every selected test")
     parser.add_argument("--coverage", action="store_true",
                         help="coverage builds, one data file a test")
+    parser.add_argument("--plain", default="",
+                        help="regular expression on test names run without coverage")
     parser.add_argument("--lists", default="*.list", help="test lists in dv/tests")
     parser.add_argument("--four-state", default="", help="four-state simulator command")
     parser.add_argument("--random-start", default="", help="options for a random start state")
@@ -285,7 +300,7 @@ def main():
     flags = [f"+define+{d}" for d in args.define] + (COVERAGE_FLAGS if args.coverage else [])
 
     outcomes, _, _ = schedule(tests, build_dir, log_dir, args.jobs, args.timeout, flags,
-                              data_dir, plain_runs=four_state)
+                              data_dir, plain_runs=four_state, plain=args.plain)
     report(outcomes, read_known(), log_dir)
 
 
