@@ -177,11 +177,28 @@ sequencer registers the index as admission starts (``sof_steer_r``) and
 writes it into the context at the grant.
 
 Each list entry keeps its frame's index (``list_steer_r``) beside its frame
-number and slot. In the flush state the sequencer forms the expected index
-from the newest entry and its frame distance with a chain of compares and
-subtractions of K, which needs no divider. Only three bits of the distance are
-used, because a non-empty list always starts with the previous frame at that
-point. ``steer_high`` and ``steer_break`` empty the list in the same cycle as
+number and slot, and its frame distance (``list_distance_r``). The distance is
+set to the frame count minus the frame number when the entry is pushed, moves
+with the entry, and grows by one at each grant, so no subtraction of frame
+numbers is timed at the flush, the cut or the grant. The terms taken from the
+distances are registered one cycle ahead of their use, as the table below
+shows. The list and K cannot change in the cycle before any of these uses,
+because a push needs an open frame and K is committed only in the check state.
+
+==================== ================================ =========================
+Register             Value                            Used in
+==================== ================================ =========================
+``expected_steer_r`` Expected index of the frame,     ``S_FLUSH`` (break check)
+                     from the newest entry, with K as
+                     the commit leaves it
+``list_recent_r``    Distance of 2 or less            ``S_CUT`` (cut length)
+``list_near_r``      Distance below K                 ``S_ALLOC`` (``num_refs``)
+==================== ================================ =========================
+
+The expected index is formed from the newest entry and its distance with a
+chain of compares and subtractions of K, which needs no divider. Only three
+bits of the distance are used, because a non-empty list always starts with
+the previous frame at that point. ``steer_high`` and ``steer_break`` empty the list in the same cycle as
 the other flush causes, and ``EV_ANGLE_ERR`` is raised with the frame's
 grant, so an admission cut short by a reset raises nothing. A frame refused for an index
 of K or more is marked in ``no_history_r`` of its tag, and its end of frame
@@ -202,12 +219,19 @@ a_dropped_no_refs          A frame refused for its index has no references
 a_single_angle_refs        At K = 1 the references are those of HISTORY
 a_single_angle_no_error    At K = 1 no angle error is raised
 a_sof_steer_held           The index is constant from admission to grant
+a_list_distance            Each list entry's distance is the frame count minus
+                           its frame number
+a_expected_steer           In the flush state the registered index is the
+                           expected index of the current list and K
+a_list_recent, a_list_near The registered distance terms match the distances
+                           in the cut state and at a grant
 ========================== ====================================================
 
 The proof ``seq`` states the first three and the K = 1 rules as immediate
 assertions (``f_sequence``, ``f_steer_distinct``, ``f_single_angle``,
 ``f_angle_event``), with induction helpers that tie the list's indexes to the
-previous frame's K and the open frame's index to the list.
+previous frame's K and the open frame's index to the list. Its helper
+``h_terms`` ties the distances and the registered distance terms to the list.
 
 4 Line Buffer
 =============

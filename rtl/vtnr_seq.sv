@@ -143,7 +143,8 @@ module vtnr_seq
   // steered-angle sequence
   logic                                       compounding;
   logic       [   STEER_W-1:0]                sof_steer_r;
-  logic       [   STEER_W-1:0]                expected_steer;
+  logic       [   STEER_W-1:0]                expected_steer_r;
+  logic       [  ANGLES_W-1:0]                angles_nxt;
   logic                                       steer_high;
   logic                                       steer_break;
   logic                                       angle_flush;
@@ -167,6 +168,10 @@ module vtnr_seq
   logic       [  NUM_REFS-1:0][  FRAME_W-1:0] list_frame_r;
   logic       [  NUM_REFS-1:0][   SLOT_W-1:0] list_slot_r;
   logic       [  NUM_REFS-1:0][  STEER_W-1:0] list_steer_r;
+  logic       [  NUM_REFS-1:0][  FRAME_W-1:0] list_distance_r;
+  logic       [  NUM_REFS-1:0][  FRAME_W-1:0] list_distance_nxt;
+  logic       [  NUM_REFS-1:0]                list_near_r;
+  logic       [  NUM_REFS-1:0]                list_recent_r;
   logic       [  NUM_REFS-1:0]                list_in_reach;
   logic       [LIST_LEN_W-1:0]                list_len_r;
   logic       [LIST_LEN_W-1:0]                list_len_nxt;
@@ -259,13 +264,17 @@ module vtnr_seq
   // The newest list frame is always the previous frame here, because every
   // cause that leaves a frame out of the list also empties it, so its
   // distance fits the three bits that the expected index is formed from.
-  assign expected_steer = next_steer(
-      list_steer_r[0], STEER_W'(frame_count_r - list_frame_r[0]), committed_cfg_r.angles
-  );
+  // The index is registered one cycle ahead of its use in S_FLUSH. The list
+  // cannot change in the cycle before, and K is taken as the commit leaves it.
+  assign angles_nxt = commit_apply ? check_cfg.angles : committed_cfg_r.angles;
+
+  always_ff @(posedge i_clk) begin
+    expected_steer_r <= next_steer(list_steer_r[0], STEER_W'(list_distance_r[0]), angles_nxt);
+  end
 
   assign steer_high = compounding && (sof_steer_r >= STEER_W'(committed_cfg_r.angles));
   assign steer_break = compounding && !flush && (list_len_r != '0)
-    && (sof_steer_r != expected_steer);
+    && (sof_steer_r != expected_steer_r);
   assign angle_flush = steer_high || steer_break;
 
   // The index is taken once the admission has started. The input stage holds
@@ -298,8 +307,7 @@ module vtnr_seq
 
   always_comb begin
     for (int k = 0; k < NUM_REFS; k++) begin
-      cut_keep[k] = (LIST_LEN_W'(k) < list_len_r)
-        && ((frame_count_r - list_frame_r[k]) <= CUT_KEEP_AGE);
+      cut_keep[k] = (LIST_LEN_W'(k) < list_len_r) && list_recent_r[k];
     end
     cut_len = '0;
     for (int k = 0; k < NUM_REFS; k++) begin
@@ -470,6 +478,34 @@ module vtnr_seq
     end
   end
 
+  // Frame distances follow the list and the frame count, so they always
+  // equal frame_count_r - list_frame_r[k] and no subtraction is timed at the
+  // grant. A push needs an open frame and a grant a closed one, so the two
+  // never meet. The terms taken from the distances are registered a cycle
+  // ahead of their use in S_CUT and S_ALLOC, where neither the list nor K can
+  // have just changed.
+  always_comb begin
+    list_distance_nxt = list_distance_r;
+    if (list_push) begin
+      list_distance_nxt[0] = frame_count_r - ctx_table[i_frame_end_ctx].frame;
+      for (int k = 1; k < NUM_REFS; k++) begin
+        list_distance_nxt[k] = list_distance_r[k-1];
+      end
+    end else if (grant) begin
+      for (int k = 0; k < NUM_REFS; k++) begin
+        list_distance_nxt[k] = list_distance_r[k] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    list_distance_r <= list_distance_nxt;
+    for (int k = 0; k < NUM_REFS; k++) begin
+      list_near_r[k]   <= list_distance_r[k] < FRAME_W'(committed_cfg_r.angles);
+      list_recent_r[k] <= list_distance_r[k] <= CUT_KEEP_AGE;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (list_push) begin
       list_frame_r[0] <= ctx_table[i_frame_end_ctx].frame;
@@ -491,8 +527,7 @@ module vtnr_seq
   // otherwise the newest HISTORY - 1.
   always_comb begin
     for (int k = 0; k < NUM_REFS; k++) begin
-      list_in_reach[k] = (LIST_LEN_W'(k) < list_len_r)
-        && ((frame_count_r - list_frame_r[k]) < FRAME_W'(committed_cfg_r.angles));
+      list_in_reach[k] = (LIST_LEN_W'(k) < list_len_r) && list_near_r[k];
     end
     if (compounding) begin
       num_refs = '0;
@@ -725,6 +760,26 @@ module vtnr_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) list_len_r <= LIST_LEN_W'(NUM_REFS));
   a_refs_in_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> num_refs <= 3'(list_len_r));
+
+  // precomputed list terms against the expressions they replace
+  for (genvar k = 0; k < NUM_REFS; k++) begin : g_list_assert
+    a_list_distance :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      LIST_LEN_W'(k) < list_len_r |-> list_distance_r[k] == frame_count_r - list_frame_r[k]);
+    a_list_near :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant && (LIST_LEN_W'(k) < list_len_r) |->
+        list_near_r[k] == ((frame_count_r - list_frame_r[k]) < FRAME_W'(committed_cfg_r.angles)));
+    a_list_recent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == S_CUT) && (LIST_LEN_W'(k) < list_len_r) |->
+        list_recent_r[k] == ((frame_count_r - list_frame_r[k]) <= CUT_KEEP_AGE));
+  end
+  a_expected_steer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_FLUSH) && (list_len_r != '0) |-> expected_steer_r == next_steer(
+      list_steer_r[0], STEER_W'(frame_count_r - list_frame_r[0]), committed_cfg_r.angles
+  ));
 
   // without compounding, the references of release 1.1
   a_single_angle_refs :

@@ -497,13 +497,33 @@ module vtnr_seq_props
       if (u_seq.list_len_r != '0) begin
         h_steer_admit_ok = h_steer_admit_ok &&
             u_seq.committed_cfg_r.angles == list_angles &&
-            (!u_seq.compounding || u_seq.sof_steer_r == u_seq.expected_steer);
+            (!u_seq.compounding || u_seq.sof_steer_r == u_seq.expected_steer_r);
+      end
+    end
+  end
+
+  // list terms that the sequencer keeps in registers
+  logic h_terms_ok;
+
+  always_comb begin
+    h_terms_ok = 1'b1;
+    for (int k = 0; k < NUM_REFS; k++) begin
+      if (3'(k) < 3'(u_seq.list_len_r)) begin
+        h_terms_ok = h_terms_ok &&
+            u_seq.list_distance_r[k] == age_of(frame_count, u_seq.list_frame_r[k]);
+        if (state > STATE_FLUSH) begin
+          h_terms_ok = h_terms_ok &&
+              u_seq.list_near_r[k] == (age_of(frame_count, u_seq.list_frame_r[k]) <
+                                       FRAME_W'(u_seq.committed_cfg_r.angles)) &&
+              u_seq.list_recent_r[k] == (age_of(frame_count, u_seq.list_frame_r[k]) <= FRAME_W'(2));
+        end
       end
     end
   end
 
   always_comb begin
     if (i_rst_n) begin
+      h_terms : assert (h_terms_ok);
       h_steer_list : assert (h_steer_list_ok);
       h_steer_open : assert (h_steer_open_ok);
       h_steer_admit : assert (h_steer_admit_ok);
