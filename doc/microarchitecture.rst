@@ -469,12 +469,12 @@ Stage      Median                                Mean
 0 to 4     Insert the current pixel, then each   Add each counted candidate to
            valid candidate, into the sorted row  the 19-bit sum S beside the
                                                  count n
-5          Select the two middle values by n     Form 2S + n and take the
-                                                 reciprocal ``ceil(2^22 / 2n)``
-                                                 from the five-entry table
+5          Select the two middle values by n     Form 2S + n and register n
+                                                 one-hot
 6          Average the two values, rounded up    Multiply 2S + n by bits 10:0
                                                  and by bits 21:11 of the
-                                                 reciprocal
+                                                 reciprocal, each a choice of
+                                                 products by constants
 7          Register the median                   Add the two products (the
                                                  second shifted by 11) and
                                                  register bits 37:22

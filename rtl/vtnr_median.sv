@@ -37,6 +37,12 @@ module vtnr_median
   localparam int unsigned PART_W = NUMER_W + HALF_RECIP_W;
   localparam int unsigned PRODUCT_W = NUMER_W + RECIP_W;
 
+  // reciprocal halves of n = 3 and n = 5, the others are powers of two
+  localparam logic [HALF_RECIP_W-1:0] RECIP_3_LOW = HALF_RECIP_W'(699051 % 2048);
+  localparam logic [HALF_RECIP_W-1:0] RECIP_3_HIGH = HALF_RECIP_W'(699051 / 2048);
+  localparam logic [HALF_RECIP_W-1:0] RECIP_5_LOW = HALF_RECIP_W'(419431 % 2048);
+  localparam logic [HALF_RECIP_W-1:0] RECIP_5_HIGH = HALF_RECIP_W'(419431 / 2048);
+
   typedef logic [PIXEL_W-1:0] pixel_t;
   typedef logic [MEAN_SUM_W-1:0] sum_t;
   typedef pixel_t [SORT_LEN-1:0] sort_row_t;
@@ -70,7 +76,7 @@ module vtnr_median
   pixel_t                        select_low_nxt;
   pixel_t                        select_high_nxt;
   logic      [      NUMER_W-1:0] numer_r;
-  logic      [      RECIP_W-1:0] recip_r;
+  logic      [     SORT_LEN-1:0] divide_r;
 
   // median average and partial products
   logic                          product_valid_r;
@@ -78,6 +84,8 @@ module vtnr_median
   pixel_t                        median_r;
   logic      [       PART_W-1:0] part_low_r;
   logic      [       PART_W-1:0] part_high_r;
+  logic      [       PART_W-1:0] part_low_nxt;
+  logic      [       PART_W-1:0] part_high_nxt;
 
   // output
   logic      [    PRODUCT_W-1:0] product;
@@ -232,7 +240,9 @@ module vtnr_median
       select_high_r <= select_high_nxt;
       select_mean_r <= mean_r[INSERT_STAGES-1];
       numer_r       <= {sum_r[INSERT_STAGES-1], 1'b0} + NUMER_W'(count_r[INSERT_STAGES-1]);
-      recip_r       <= reciprocal(count_r[INSERT_STAGES-1]);
+      for (int n = 1; n <= SORT_LEN; n++) begin
+        divide_r[n-1] <= (count_r[INSERT_STAGES-1] == COUNT_W'(n));
+      end
     end
   end
 
@@ -240,12 +250,37 @@ module vtnr_median
   // Median average and mean product
   // ===========================================================================
 
+  // The count is registered as a one-hot divisor in place of the reciprocal,
+  // so each half is a choice among products by constants. A general multiply
+  // by the registered reciprocal did not meet the clock.
+  always_comb begin
+    part_low_nxt  = '0;
+    part_high_nxt = '0;
+    if (divide_r[0]) begin
+      part_high_nxt = PART_W'(numer_r) << 10;
+    end
+    if (divide_r[1]) begin
+      part_high_nxt = PART_W'(numer_r) << 9;
+    end
+    if (divide_r[2]) begin
+      part_low_nxt  = PART_W'(numer_r) * PART_W'(RECIP_3_LOW);
+      part_high_nxt = PART_W'(numer_r) * PART_W'(RECIP_3_HIGH);
+    end
+    if (divide_r[3]) begin
+      part_high_nxt = PART_W'(numer_r) << 8;
+    end
+    if (divide_r[4]) begin
+      part_low_nxt  = PART_W'(numer_r) * PART_W'(RECIP_5_LOW);
+      part_high_nxt = PART_W'(numer_r) * PART_W'(RECIP_5_HIGH);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       product_mean_r <= select_mean_r;
       median_r       <= PIXEL_W'(({1'b0, select_low_r} + {1'b0, select_high_r} + 1'b1) >> 1);
-      part_low_r     <= PART_W'(numer_r) * PART_W'(recip_r[HALF_RECIP_W-1:0]);
-      part_high_r    <= PART_W'(numer_r) * PART_W'(recip_r[RECIP_W-1:HALF_RECIP_W]);
+      part_low_r     <= part_low_nxt;
+      part_high_r    <= part_high_nxt;
     end
   end
 
@@ -317,6 +352,20 @@ module vtnr_median
   a_mean_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid_r && bound_mean_r[2] |-> out_r >= low_bound_r[2] && out_r <= high_bound_r[2]);
+
+  // the one-hot divisor against the reciprocal table it replaces
+  logic [RECIP_W-1:0] recip_q;
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      recip_q <= reciprocal(last_count);
+    end
+  end
+
+  a_divide_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    select_valid_r |-> part_low_nxt == PART_W'(numer_r) * PART_W'(recip_q[HALF_RECIP_W-1:0])
+      && part_high_nxt == PART_W'(numer_r) * PART_W'(recip_q[RECIP_W-1:HALF_RECIP_W]));
 
   a_numer_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,7 +21,6 @@ module vtnr_median_props
   localparam int unsigned SELECT_STAGE = NUM_REFS + 1;
   localparam int unsigned PRODUCT_STAGE = NUM_REFS + 2;
   localparam int unsigned NUMER_W = MEAN_SUM_W + 1;
-  localparam int unsigned RECIP_W = 22;
 
   typedef logic [PIXEL_W-1:0] pixel_t;
   typedef pixel_t [SORT_LEN-1:0] row_t;
@@ -95,18 +94,6 @@ module vtnr_median_props
       end
     end
     return sum;
-  endfunction
-
-  // ceil(2^22 / 2n), held here apart from the design's own table
-  function automatic logic [RECIP_W-1:0] reciprocal_of(input logic [COUNT_W-1:0] count);
-    case (count)
-      COUNT_W'(1): return RECIP_W'(2097152);
-      COUNT_W'(2): return RECIP_W'(1048576);
-      COUNT_W'(3): return RECIP_W'(699051);
-      COUNT_W'(4): return RECIP_W'(524288);
-      COUNT_W'(5): return RECIP_W'(419431);
-      default:     return '0;
-    endcase
   endfunction
 
   function automatic pixel_t mean_up(input pixel_t low, input pixel_t high);
@@ -302,7 +289,7 @@ module vtnr_median_props
         f_mean_numer :
         assert (u_median.numer_r ==
                 {track_sum_r[SELECT_STAGE], 1'b0} + NUMER_W'(select_count));
-        f_mean_recip : assert (u_median.recip_r == reciprocal_of(select_count));
+        f_mean_divide : assert (u_median.divide_r == SORT_LEN'(1) << (select_count - 1'b1));
       end
       if (track_valid_r[PRODUCT_STAGE]) begin
         f_product_mode : assert (u_median.product_mean_r == track_mean_r[PRODUCT_STAGE]);
