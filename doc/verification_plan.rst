@@ -617,7 +617,8 @@ stream source drives the steering index on the start-of-frame beat from a
 value per frame, cycling through K unless a test sets it. Each test also
 checks that no frame takes two references of one angle or a reference beyond
 frame distance K - 1, and that ANGLE_ERR and its interrupt follow the frames
-that the model flags.
+that the model flags. Frames are numbered from 0 again after a reset, so this
+check finds a frame's references among the frames since the last reset only.
 
 The table below maps each compounding feature to its tests.
 
@@ -742,14 +743,14 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
 1. The figures are measured on the model. The block's outputs on the same
    phantoms are compared with the model in ``cmp_phantom_*``, so they hold
    for the block only where those tests pass.
-2. Eight compounding tests fail on this build and are listed in
+2. Seven compounding tests fail on this build and are listed in
    ``dv/tests/known_issues.txt`` with their first differences: five where
    the block's vectors differ from the model's on a few blocks, most of them
    in the last block row or column (``cmp_flush_k3``,
    ``cmp_malformed_short_k3``, ``cmp_malformed_tuser_k5``,
-   ``cmp_sink_hold_k5``, ``cmp_size_change_k4``), ``cmp_reset_k3``, and
-   ``cmp_random_s327`` and ``_s329``, whose test writes a register set while
-   a start of frame waits for its slot, which the model cannot follow.
+   ``cmp_sink_hold_k5``, ``cmp_size_change_k4``), and ``cmp_random_s327``
+   and ``_s329``, whose test writes a register set while a start of frame
+   waits for its slot, which the model cannot follow.
 3. A scene cut to a scene that differs mostly in level is not declared while
    compounding, because the confidence test sees the compensated SAD. At K =
    3 the model and the block declare no cut on frame 3 of ``scene_cut.hex``

@@ -38,26 +38,63 @@ endfunction
 // No frame averages two frames of one angle, and ANGLE_ERR and its interrupt
 // follow the frames that the model flagged.
 task automatic compound_check();
-  logic [31:0] status;
-  logic [31:0] enables;
-  int unsigned steer_of[int unsigned];
-  int unsigned twice = 0;
+  logic        [31:0] status;
+  logic        [31:0] enables;
+  int unsigned        steer_of  [longint unsigned];
+  int unsigned        run_of    [$];
+  int unsigned        run = 0;
+  int unsigned        twice = 0;
 
   wait_source_idle();
   monitor.end_of_input();
   while (scoreboard.pending()) @(posedge clk);
   wait_quiet();
 
-  foreach (scoreboard.kept[i]) steer_of[scoreboard.kept[i].frame_num] = scoreboard.kept[i].steer;
+  // Frames are numbered from 0 again after a reset, so a frame number that
+  // does not rise starts a new run and frames are looked up within their run.
+  foreach (scoreboard.kept[i]) begin
+    if (i > 0 && scoreboard.kept[i].frame_num <= scoreboard.kept[i-1].frame_num) run++;
+    run_of.push_back(run);
+    steer_of[{32'(run), 32'(scoreboard.kept[i].frame_num)}] = scoreboard.kept[i].steer;
+    vtnr_tb_log::debug($sformatf(
+                       "run %0d frame %0d index %0d K = %0d references %0d (frames %0d %0d %0d %0d)",
+                       run,
+                       scoreboard.kept[i].frame_num,
+                       scoreboard.kept[i].steer,
+                       scoreboard.kept[i].cfg.angles,
+                       scoreboard.kept[i].num_refs,
+                       scoreboard.kept[i].ref_frame[0],
+                       scoreboard.kept[i].ref_frame[1],
+                       scoreboard.kept[i].ref_frame[2],
+                       scoreboard.kept[i].ref_frame[3]
+                       ));
+  end
+
+  // references of one angle or too far back
   foreach (scoreboard.kept[i]) begin
     vtnr_model_frame frame = scoreboard.kept[i];
     bit              [7:0] angles_seen = 8'(1) << frame.steer;
     if (frame.cfg.angles < 2) continue;
     for (int k = 0; k < int'(frame.num_refs); k++) begin
-      int unsigned older = frame.ref_frame[k];
-      if (!steer_of.exists(older)) continue;
-      if (angles_seen[steer_of[older]] || frame.frame_num - older >= frame.cfg.angles) twice++;
-      angles_seen[steer_of[older]] = 1'b1;
+      int unsigned     older = frame.ref_frame[k];
+      longint unsigned key = {32'(run_of[i]), 32'(older)};
+      if (!steer_of.exists(key)) continue;
+      if (angles_seen[steer_of[key]] || frame.frame_num - older >= frame.cfg.angles) begin
+        if (twice == 0)
+          vtnr_tb_log::info($sformatf(
+                            "run %0d frame %0d (index %0d, K = %0d) reference %0d is frame %0d %s",
+                            run_of[i],
+                            frame.frame_num,
+                            frame.steer,
+                            frame.cfg.angles,
+                            k,
+                            older,
+                            $sformatf("at index %0d and distance %0d", steer_of[key],
+                                      frame.frame_num - older)
+                            ));
+        twice++;
+      end
+      angles_seen[steer_of[key]] = 1'b1;
     end
   end
   if (twice != 0)
