@@ -299,6 +299,7 @@ endtask
 task automatic test_compound_random();
   int unsigned sets = 4;
   int unsigned angles;
+  int unsigned beats = 0;
 
   compound_begin(1);
   apb.write(REG_IRQ_ENABLE, 32'hFF);
@@ -310,7 +311,9 @@ task automatic test_compound_random();
     random_memory();
     source.gap_percent = $urandom_range(0, 30);
     sink.ready_percent = $urandom_range(60, 100);
+    // never write while a start of frame waits for its slot
     if ($urandom_range(0, 1) == 1) wait_source_idle();
+    else wait_queued_below(beats / 2);
     commit_set(cfg);
     compound_steer(angles, $urandom_range(0, angles - 1));
     for (int f = 0; f < int'(angles) + 3; f++) begin
@@ -324,7 +327,7 @@ task automatic test_compound_random();
         end
         default: ;
       endcase
-      void'(send_frame(scene));
+      beats = send_frame(scene);
     end
   end
   compound_check();
