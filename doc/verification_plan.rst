@@ -631,8 +631,8 @@ Change of K between frames, to and from 1,    ``cmp_k_change`` (K = 3, 1, 5, 2, 
 with the previous frame's tail in flight      set committed in mid-frame)
 Write error on one frame's slot               ``cmp_write_error_k3``, ``cmp_write_error_k5``
 Read error on one angle's reference           ``cmp_read_error_k3``
-Scene cut, flush, size change                 ``cmp_scene_cut_k3``, ``cmp_flush_k3``,
-                                              ``cmp_size_change_k4``
+Scene cut with compensated matching           ``cmp_scene_cut_k3``
+Flush, size change                            ``cmp_flush_k3``, ``cmp_size_change_k4``
 Malformed frames                              ``cmp_malformed_short_k3``,
                                               ``cmp_malformed_tuser_k5``,
                                               ``cmp_malformed_extra_k2``
@@ -647,6 +647,17 @@ Random sets with K, indices and breaks drawn  ``cmp_random_s327`` to ``_s330``
 Steered phantom, no scene cut                 ``cmp_phantom_k3``, ``cmp_phantom_k5``,
                                               ``cmp_phantom_sub_k3_b8``, ``_k5_b8``
 ============================================= =============================================
+
+With K of 2 or more the confidence test sees the level-compensated SAD, so
+a new scene that differs from the old one mostly in level is not a cut.
+``cmp_scene_cut_k3`` runs ``scene_cut.hex``, whose second scene is about 26
+dB darker, and checks that no frame is a cut and that every frame keeps
+references at frame distances up to K - 1. It then runs
+``scene_cut_content.hex`` (``dv/scripts/make_phantoms.py``), whose frame 3
+changes from speckle to smooth tissue at about the same mean level, and
+checks the cut on frame 3 and the references of the frames after it as for
+``top_scene_cut``. Both run frame by frame, with STATS word 69 and STATUS
+read after each frame, and then back to back.
 
 The random test writes a register set only while the source is idle or
 inside the last frame it holds, so no write meets a start of frame that
@@ -746,17 +757,18 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
 1. The figures are measured on the model. The block's outputs on the same
    phantoms are compared with the model in ``cmp_phantom_*``, so they hold
    for the block only where those tests pass.
-2. Six compounding tests fail on this build and are listed in
-   ``dv/tests/known_issues.txt`` with their first differences: five where
+2. Seven compounding tests fail on this build and are listed in
+   ``dv/tests/known_issues.txt`` with their first differences: six where
    the block's vectors differ from the model's on a few blocks, most of them
    in the last block row or column (``cmp_flush_k3``,
    ``cmp_malformed_short_k3``, ``cmp_malformed_tuser_k5``,
-   ``cmp_sink_hold_k5``, ``cmp_size_change_k4``), and ``cmp_reset_k3``.
-3. A scene cut to a scene that differs mostly in level is not declared while
-   compounding, because the confidence test sees the compensated SAD. At K =
-   3 the model and the block declare no cut on frame 3 of ``scene_cut.hex``
-   (about 26 dB darker), so ``cmp_scene_cut_k3``, which keeps the release 1.1
-   expectation, fails and is listed.
+   ``cmp_sink_hold_k5``, ``cmp_size_change_k4``, and ``cmp_scene_cut_k3`` on
+   one inner block from the level step of ``scene_cut.hex`` on), and
+   ``cmp_reset_k3``.
+3. A new scene that differs from the old one mostly in level is not declared
+   a cut while compounding, because the confidence test sees the compensated
+   SAD. ``cmp_scene_cut_k3`` checks this on ``scene_cut.hex`` and checks the
+   cut on a change of content on ``scene_cut_content.hex`` (section 8.1).
 4. A block or coarse support that crosses a band's edge holds an edge that
    the other angles lack, and the coarse support of 8x8 blocks is wider than
    the block. Level compensation removes a uniform offset only, so most

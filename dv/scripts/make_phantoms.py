@@ -126,6 +126,26 @@ def case_scene_cut(rng):
     return width, height, depth, seq
 
 
+def case_scene_cut_content(rng):
+    """Three frames of the first scene of scene_cut, then four of smooth tissue without speckle.
+
+    The second scene keeps about the mean level of the first, so the cut lies
+    in the content and is declared with level-compensated matching as well.
+    """
+    width, height, frames, depth = 64, 64, 7, 8
+    first = region_levels(width, height)
+    y, x = np.mgrid[0:height, 0:width]
+    second = 0.2 * (1.0 + 0.3 * x / width + 0.2 * y / height)
+    seq = []
+    for frame in range(frames):
+        if frame < 3:
+            amplitude = first * rayleigh_speckle(rng, first.shape)
+        else:
+            amplitude = second * (1.0 + rng.normal(scale=0.02, size=second.shape))
+        seq.append(log_compress(amplitude, depth))
+    return width, height, depth, seq
+
+
 def case_all_equal(rng):
     """Every sample at full scale of a 16-bit depth, then every sample zero."""
     del rng
@@ -370,6 +390,7 @@ CASES = {
     "steered5": lambda rng: case_steered(rng, 5, False),
     "steered3_sub": lambda rng: case_steered(rng, 3, True),
     "steered5_sub": lambda rng: case_steered(rng, 5, True),
+    "scene_cut_content": case_scene_cut_content,
 }
 
 

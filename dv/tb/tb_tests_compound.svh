@@ -376,13 +376,125 @@ task automatic test_compound_phantom(string path, int unsigned angles, bit block
 endtask
 
 // ===========================================================================
+// Scene cut
+// ===========================================================================
+
+// Checks one frame of a scene-cut phantom, whose only possible cut is frame 3.
+// Frame t+1 of a cut excludes references 2 to 4, and frame t+2 references
+// frames t+1 and t only.
+task automatic compound_cut_frame(vtnr_model_frame frame, int unsigned number, bit cut,
+                                  bit frame_by_frame);
+  int unsigned angles = frame.cfg.angles;
+  int unsigned refs = (number < angles - 1) ? number : angles - 1;
+  int unsigned kept_far = 0;
+  logic [31:0] data;
+
+  if (frame.frame_num != number) begin
+    vtnr_tb_log::error($sformatf("model frame %0d compared where frame %0d was expected",
+                                 frame.frame_num, number));
+    return;
+  end
+  if (frame.scene_cut !== (cut && number == 3))
+    vtnr_tb_log::error($sformatf("the model declares a scene cut %0b on frame %0d, expected %0b",
+                                 frame.scene_cut, number, cut && number == 3));
+  if (cut && number >= 5 && number - 3 < refs) refs = number - 3;
+  if (frame.num_refs != refs)
+    vtnr_tb_log::error($sformatf("frame %0d has %0d references, expected %0d", number,
+                                 frame.num_refs, refs));
+  for (int k = 0; k < int'(frame.num_refs); k++)
+    if (frame.ref_frame[k] != number - 1 - k)
+      vtnr_tb_log::error($sformatf("frame %0d takes frame %0d as reference %0d", number,
+                                   frame.ref_frame[k], k + 1));
+  foreach (frame.keep[b]) if (frame.keep[b][3:1] != 0) kept_far++;
+  if (cut && number == 4 && kept_far != 0)
+    vtnr_tb_log::error($sformatf("frame 4 after the cut: %0d of %0d blocks keep index 1 to 3",
+                                 kept_far, frame.keep.size()));
+  if (!frame_by_frame) return;
+
+  // registers, read while the block is idle after the frame
+  apb.read(REG_STATS + 12'(4 * 69), data);
+  if (data[0] !== (cut && number == 3) || data[31:16] !== 16'(number))
+    vtnr_tb_log::error($sformatf(
+                       "STATS word 69 after frame %0d is 0x%08h, expected cut bit %0b",
+                       number,
+                       data,
+                       cut && number == 3
+                       ));
+  apb.read(REG_STATUS, data);
+  if (data[EV_SCENE_CUT] !== (cut && number == 3))
+    vtnr_tb_log::error($sformatf("STATUS SCENE_CUT %0b after frame %0d, expected %0b",
+                                 data[EV_SCENE_CUT], number, cut && number == 3));
+  check_stats(frame);
+  apb.write(REG_STATUS, 32'h7F);
+  scoreboard.clear_events();
+endtask
+
+// Runs a scene-cut phantom at the test's K, frame by frame with the registers
+// read after each frame, then after a reset back to back, so that frame 5
+// may wait for the decision on frame 3.
+task automatic compound_cut_phantom(string path, bit cut);
+  pix_array_t images[$];
+  int         width;
+  int         height;
+  int         frames;
+  int         depth;
+  int         where;
+  int unsigned first;
+
+  compound_begin(compound_angles);
+  if (!load_phantom(path, width, height, frames, depth, images)) return;
+  if (frames < 6 || !(depth inside {8, 10, 12, 16})) begin
+    vtnr_tb_log::error($sformatf("%s: %0d frames of depth %0d cannot be judged", path, frames,
+                                 depth));
+    return;
+  end
+  cfg = motion_set(width, height, 1'b1);
+  cfg.depth_code = (depth == 8) ? 0 : (depth == 10) ? 1 : (depth == 12) ? 2 : 3;
+  cfg.angles     = compound_angles;
+  cfg.place_slots();
+  vtnr_tb_log::info($sformatf("%s: %0dx%0d, %0d frames, depth %0d, K = %0d", path, width,
+                              height, frames, depth, compound_angles));
+
+  commit_set(cfg);
+  first = scoreboard.frames_compared;
+  foreach (images[f]) begin
+    source.push(vtnr_scene::build(images[f], width, height, SHAPE_NORMAL, where));
+    wait_source_idle();
+    while (scoreboard.frames_compared < first + f + 1) @(posedge clk);
+    wait_quiet();
+    compound_cut_frame(scoreboard.last_compared, f, cut, 1'b1);
+  end
+
+  wait_quiet();
+  check_dram_remaining();
+  compound_begin(compound_angles);
+  clear_slots(cfg);
+  random_memory();
+  commit_set(cfg);
+  first = scoreboard.frames_compared;
+  foreach (images[f]) source.push(vtnr_scene::build(images[f], width, height, SHAPE_NORMAL, where));
+  for (int f = 0; f < images.size(); f++) begin
+    while (scoreboard.frames_compared < first + f + 1) @(posedge clk);
+    compound_cut_frame(scoreboard.last_compared, f, cut, 1'b0);
+  end
+endtask
+
+// A new scene that differs mostly in level is no cut with compensated
+// matching, and a scene whose content differs is one.
+task automatic test_compound_scene_cut();
+  compound_cut_phantom("dv/tests/cases/scene_cut.hex", 1'b0);
+  compound_cut_phantom("dv/tests/cases/scene_cut_content.hex", 1'b1);
+  status_must_set[EV_SCENE_CUT] = 1'b1;
+  compound_check();
+endtask
+
+// ===========================================================================
 // Release 1.1 tests run while compounding
 // ===========================================================================
 
 task automatic test_compound_reuse(string name);
   compound_begin(compound_angles);
   case (name)
-    "compound_scene_cut":       test_scene_cut();
     "compound_flush":           test_flush();
     "compound_size_change":     test_size_change();
     "compound_malformed_short": test_malformed(SHAPE_SHORT_LINE);
@@ -418,6 +530,7 @@ task automatic run_compound_test(string name, output bit known);
     "compound_square64":     test_compound_square64();
     "compound_history":      test_compound_history();
     "compound_random":       test_compound_random();
+    "compound_scene_cut":    test_compound_scene_cut();
     "compound_spatial": begin
       vtnr_tb_cfg::spatial_mode = SPATIAL_ON;
       test_compound_steady(compound_angles);
