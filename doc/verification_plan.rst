@@ -728,8 +728,8 @@ Registration inside the bands, K = 5, 8x8      ``steered5_sub/steered8``  13 of 
 
 The throughput and latency runs of section 5 are repeated at K = 3 and 5 with
 the filter off, in ``cmp_tput_512x512_b16_k3``, ``_b8_k3``, ``_b16_k5``,
-``_b8_k5``, ``cmp_tput_2048x128_b16_k3`` and ``_b8_k5``, against the limits
-of section 5.
+``_b8_k5`` and ``cmp_tput_2048x128_b16_k3``, ``_b8_k3``, ``_b16_k5``,
+``_b8_k5``, against the limits of section 5.
 
 8.4 Cover points
 ----------------
