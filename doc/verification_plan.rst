@@ -625,10 +625,11 @@ The table below maps each compounding feature to its tests.
 Feature                                       Tests
 ============================================= =============================================
 Steady state at K = 2, 3, 4 and 5             ``cmp_steady_k2`` to ``cmp_steady_k5``
-Sequence break in mid-stream                  ``cmp_break_k3``, ``cmp_break_k5``
-Index of K or more                            ``cmp_index_high_k2``, ``cmp_index_high_k4``
-Change of K between frames, to and from 1,    ``cmp_k_change`` (K = 3, 1, 5, 2, 1, 4, each
-with the previous frame's tail in flight      set committed in mid-frame)
+Sequence break in mid-stream                  ``cmp_break_k2`` to ``cmp_break_k5``
+Index of K or more                            ``cmp_index_high_k2`` to ``cmp_index_high_k4``
+Change of K between frames, to and from 1,    ``cmp_k_change`` (K = 3, 1, 5, 2, 1, 4) and
+with the previous frame's tail in flight      ``cmp_k_change_k3`` (K = 2, 3, 5, 3, 1, 3),
+                                              each set committed in mid-frame
 Write error on one frame's slot               ``cmp_write_error_k3``, ``cmp_write_error_k5``
 Read error on one angle's reference           ``cmp_read_error_k3``
 Scene cut with compensated matching           ``cmp_scene_cut_k3``
@@ -744,7 +745,7 @@ Cover point                            Reached by                           Meas
 Every K                                ``cmp_steady_*``, ``cmp_k_change``   Bins ``k1`` to ``k5`` of ``cp_angles``
 Every kind of break at K of 2 or more  ``cmp_break_*``,                     Bins of ``cp_event`` crossed with K:
                                        ``cmp_index_high_*``,                in step, sequence break, index of K or more,
-                                       ``cmp_k_change``, ``cmp_random_*``   change of K
+                                       ``cmp_k_change*``, ``cmp_random_*``  change of K
 Every count n of the mean              ``cmp_steady_*``, ``cmp_read_error`` Bins ``n1`` to ``n5`` of ``cg_mean``
                                        ``_k3``
 Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins of ``cg_offset`` (fine and composer

@@ -133,8 +133,7 @@ endtask
 
 // Each set is committed while the frame before it is still arriving, so the
 // change meets the previous frame's tail in flight.
-task automatic test_compound_k_change();
-  int unsigned order[$] = '{3, 1, 5, 2, 1, 4};
+task automatic test_compound_k_change(int unsigned order[$]);
   int unsigned beats;
 
   compound_begin(order[0]);
@@ -523,7 +522,8 @@ task automatic run_compound_test(string name, output bit known);
     "compound_steady":       test_compound_steady(compound_angles);
     "compound_break":        test_compound_break(1'b0);
     "compound_index_high":   test_compound_break(1'b1);
-    "compound_k_change":     test_compound_k_change();
+    "compound_k_change":     test_compound_k_change('{3, 1, 5, 2, 1, 4});
+    "compound_k_change_k3":  test_compound_k_change('{2, 3, 5, 3, 1, 3});
     "compound_write_error":  test_compound_write_error();
     "compound_read_error":   test_compound_read_error();
     "compound_reset":        test_compound_reset();
