@@ -343,8 +343,7 @@ f_current_alone    in median mode with no valid reference the output is the
 f_output_hold      ``o_valid`` and ``o_median`` hold while ``i_advance`` is low
 f_mean_numer       the numerator after the selection stage is 2S + n, the sum
                    S and count n of the counted candidates
-f_mean_recip       the reciprocal after the selection stage is the entry of n
-                   in the wrapper's own table of ``ceil(2^22 / 2n)``
+f_mean_divide      the divisor after the selection stage is n, one-hot
 f_product_mode     each pixel's mode reaches the product stage with it
 ================== ============================================================
 
@@ -357,7 +356,9 @@ which the filter gives for every frame with K = 1, the claims are those of
 release 1.1 with one more stage of latency.
 
 The product stage, the two partial products of the numerator with the halves
-of the reciprocal and their sum shifted by 22, is not proved. With helpers
+of the reciprocal of the one-hot n and their sum shifted by 22, is not
+proved. The unit's own assertion ``a_divide_products`` compares both products
+with the reciprocal table on every mean pixel in simulation. With helpers
 that tie the partial products to the numerator, the induction step took 315 s
 for all counts together, and had not finished after four minutes with the
 count fixed at 3, both on a loaded machine, so the task would not fit the
