@@ -8,6 +8,8 @@ module tb_axi_mem;
   localparam int ADDR_W = 40;
   localparam int DATA_W = 256;
   localparam int WATCHDOG = 200000;
+  localparam int IDLE_LIMIT = 50000;
+  localparam int MAX_ERRORS = 1000;
 
   logic                clk = 1'b0;
   logic                rst_n = 1'b0;
@@ -114,12 +116,19 @@ module tb_axi_mem;
   function automatic void fail(string what);
     errors++;
     if (errors <= 10) $display("ERROR seed %0d cycle %0d: %s", seed, cycles, what);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycles);
+      $fatal(1, "error limit reached");
+    end
   endfunction
 
   always @(posedge clk) begin
     cycles++;
-    if (cycles > WATCHDOG)
-      $fatal(1, "watchdog: no progress after %0d cycles, seed %0d", WATCHDOG, seed);
+    if (cycles > WATCHDOG) begin
+      $display("TEST FAILED %0d errors, watchdog: run not finished after %0d cycles, seed %0d",
+               errors, WATCHDOG, seed);
+      $fatal(1, "cycle watchdog expired");
+    end
   end
 
   // ===========================================================================
@@ -268,7 +277,17 @@ module tb_axi_mem;
     int guard = 0;
     while (!all_closed() || ar_queue.size() > 0 || aw_queue.size() > 0 || w_queue.size() > 0) begin
       @(posedge clk);
-      if (++guard > 50000) break;
+      if (++guard > IDLE_LIMIT) begin
+        fail($sformatf(
+             "not idle after %0d cycles: bursts open %0b, %0d AR, %0d AW and %0d W queued",
+             IDLE_LIMIT,
+             !all_closed(),
+             ar_queue.size(),
+             aw_queue.size(),
+             w_queue.size()
+             ));
+        break;
+      end
     end
     repeat (4) @(posedge clk);
   endtask

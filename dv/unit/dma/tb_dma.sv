@@ -11,6 +11,7 @@ module tb_dma;
   localparam longint unsigned WRITE_REGION = 64'h10_0000;
   localparam int unsigned READ_SPACE = 512;  // beats each read requester can hold
   localparam int unsigned STALL_LIMIT = 40000;  // cycles without progress
+  localparam int unsigned MAX_ERRORS = 1000;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -284,6 +285,10 @@ module tb_dma;
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR mode %s seed %0d cycle %0d: %s", mode, seed, cycle, what);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycle);
+      $fatal(1, "error limit reached");
+    end
   endfunction
 
   function automatic logic [WORD_W-1:0] read_pattern(longint unsigned addr);
@@ -900,14 +905,11 @@ module tb_dma;
     end
     rst_seen_q <= !rst_n;
 
-    if (traffic_on && cycle - last_progress > STALL_LIMIT)
-      $fatal(
-          1,
-          "watchdog: no read beat or write ack for %0d cycles, mode %s seed %0d",
-          STALL_LIMIT,
-          mode,
-          seed
-      );
+    if (traffic_on && cycle - last_progress > STALL_LIMIT) begin
+      $display("TEST FAILED %0d errors, watchdog: no read beat or write ack for %0d cycles",
+               errors, STALL_LIMIT);
+      $fatal(1, "cycle watchdog expired, mode %s seed %0d", mode, seed);
+    end
   end
 
   // ===========================================================================
