@@ -41,6 +41,7 @@ module tb_cache;
   localparam int WARP = 1;
   localparam int BANK_SLOTS = CACHE_TILES / CACHE_BANKS;
   localparam int WATCHDOG = 20000;
+  localparam int MAX_ERRORS = 1000;
   localparam int POST_STALL_LIMIT = 64;
   localparam int READY_LIMIT = 24;  // cycles at the port head, refill beats not counted
   localparam int WALK_SLACK = 3;  // cycles past one a tile at the end of a walk
@@ -393,6 +394,10 @@ module tb_cache;
     function void fail(string what);
       errors++;
       if (errors <= 20) $display("ERROR mode %s seed %0d cycle %0d: %s", mode, seed, cycle, what);
+      if (errors >= MAX_ERRORS) begin
+        $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycle);
+        $fatal(1, "error limit reached");
+      end
     endfunction
 
     // =========================================================================
