@@ -10,6 +10,7 @@ module tb_median;
   // ===========================================================================
 
   localparam int unsigned WATCHDOG_CYCLES = 2000;
+  localparam int unsigned MAX_ERRORS = 1000;
   localparam int unsigned RESET_CYCLES = 4;
 
   localparam int unsigned PHASE_EQUAL = 0;
@@ -317,6 +318,10 @@ module tb_median;
   task automatic report(string what);
     errors++;
     if (errors <= 10) $display("ERROR seed %0d: %s", seed, what);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors, stopped after %0d vectors out", errors, received);
+      $fatal(1, "error limit reached");
+    end
   endtask
 
   // Inputs are taken and outputs consumed on every edge with i_advance high.
@@ -368,10 +373,11 @@ module tb_median;
     end
 
     if (expected.size() > 0) idle_cycles++;
-    if (idle_cycles > WATCHDOG_CYCLES)
-      $fatal(
-          1, "watchdog: no output for %0d cycles, %0d outstanding", idle_cycles, expected.size()
-      );
+    if (idle_cycles > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED %0d errors, watchdog: no output for %0d cycles, %0d outstanding",
+               errors, idle_cycles, expected.size());
+      $fatal(1, "cycle watchdog expired");
+    end
   end
 
   // next inputs, on the falling edge so the design samples stable values
