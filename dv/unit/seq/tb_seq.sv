@@ -12,6 +12,7 @@ module tb_seq;
   localparam int CHECK_LAG = 16;  // cycles from a take to its refusal or ACTIVE
   localparam longint WATCHDOG = 60000;  // cycles without progress
   localparam longint MAX_CYCLES = 2500000;
+  localparam int unsigned MAX_ERRORS = 1000;
 
   // wait reasons of a start of frame
   localparam int WAIT_ENABLE = 0;
@@ -398,6 +399,10 @@ module tb_seq;
           frames.size(),
           what
       );
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycle);
+      $fatal(1, "error limit reached, test %s seed %0d", test_name, seed);
+    end
   endfunction
 
   function automatic int urange(int low, int high);
