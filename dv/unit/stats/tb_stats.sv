@@ -10,6 +10,7 @@ module tb_stats;
   // ===========================================================================
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned MAX_ERRORS = 1000;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned WINDOW_WORDS = 256;
 
@@ -283,6 +284,14 @@ module tb_stats;
     $display("ERROR seed=%0d watchdog after %0d cycles", seed, WATCHDOG_CYCLES);
     $display("TEST FAILED %0d errors", errors + 1);
     $fatal(1);
+  end
+
+  // error limit
+  always @(posedge clk) begin
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors", errors);
+      $fatal(1, "error limit reached");
+    end
   end
 
 endmodule
