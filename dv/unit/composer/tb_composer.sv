@@ -10,6 +10,8 @@ module tb_composer;
   // ===========================================================================
 
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned MAX_ERRORS = 1000;
+  localparam int unsigned STALL_CYCLES = 200_000;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned REFINED = NUM_REFS - 1;
   localparam longint SAD_LIMIT = (longint'(1) << SAD_W) - 1;
@@ -138,7 +140,29 @@ module tb_composer;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("ERROR watchdog: %0d cycles, %0d of %0d blocks out", cycle, blocks_out,
                blocks_total);
+      $display("TEST FAILED %0d errors", errors);
       $finish;
+    end
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycle);
+      $fatal(1, "error limit reached");
+    end
+  end
+
+  // Cycles in which the sink holds a valid descriptor are left out of the
+  // count without restarting it, so a unit that stops must trip it while the
+  // sink's gaps recur.
+  int unsigned stall_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (desc_out_valid && desc_out_ready) || blocks_out >= blocks_total)
+      stall_count <= 0;
+    else if (!(desc_out_valid && !desc_out_ready)) stall_count <= stall_count + 1;
+    if (stall_count > STALL_CYCLES) begin
+      $display("ERROR watchdog: no descriptor out for %0d cycles, %0d of %0d blocks out",
+               STALL_CYCLES, blocks_out, blocks_total);
+      $display("TEST FAILED %0d errors", errors + 1);
+      $fatal(1, "cycle watchdog expired");
     end
   end
 
