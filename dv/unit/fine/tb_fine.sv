@@ -14,6 +14,7 @@ module tb_fine;
   localparam longint WATCHDOG_CYCLES = 50_000;  // without an output while blocks are pending
   localparam longint MAX_CYCLES = 4_000_000;
   localparam int unsigned MAX_REPORTS = 12;
+  localparam int unsigned MAX_ERRORS = 1000;
   localparam int unsigned WARMUP_BLOCKS = 16;
   localparam int unsigned DRAIN_CYCLES = 200;
 
@@ -171,6 +172,10 @@ module tb_fine;
     if (errors <= MAX_REPORTS) $display("ERROR seed=%0d test=%s %s", seed, test, text);
     else if (errors == MAX_REPORTS + 1)
       $display("ERROR seed=%0d test=%s further errors not shown", seed, test);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycle);
+      $fatal(1, "error limit reached");
+    end
   endfunction
 
   function automatic bit chance(int percent);
