@@ -6,7 +6,8 @@ class vtnr_apb_driver;
 
   virtual vtnr_apb_if vif;
   semaphore           bus;
-  int unsigned        accesses = 0;
+  int unsigned        accesses    = 0;
+  int unsigned        ready_limit = 1000;
 
   function new(virtual vtnr_apb_if vif);
     this.vif = vif;
@@ -58,8 +59,9 @@ class vtnr_apb_driver;
   // next edge, so that it can share a cycle with a reset release.
   task transfer(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
                 output logic [31:0] rdata, output logic slverr, input bit align = 1'b1);
-    bit    bad;
-    string kind;
+    bit          bad;
+    string       kind;
+    int unsigned waited;
 
     bus.get(1);
     if (align) @(posedge vif.clk);
@@ -72,7 +74,18 @@ class vtnr_apb_driver;
     vif.pprot   <= 3'($urandom_range(0, 7));
     @(posedge vif.clk);
     vif.penable <= 1'b1;
-    do @(posedge vif.clk); while (vif.pready !== 1'b1);
+    waited = 0;
+    do begin
+      @(posedge vif.clk);
+      waited++;
+      if (waited > ready_limit && vif.pready !== 1'b1) begin
+        vtnr_tb_log::error(
+            $sformatf(
+            "APB %s of 0x%03h: no PREADY within %0d cycles", direction(write), addr, ready_limit));
+        $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
+        $fatal(1, "APB access not completed");
+      end
+    end while (vif.pready !== 1'b1);
     rdata  = vif.prdata;
     slverr = vif.pslverr;
     idle();

@@ -4,17 +4,22 @@
 
 class vtnr_tb_log;
 
-  static string       test_name = "";
-  static int unsigned seed      = 0;
-  static int unsigned errors    = 0;
-  static int unsigned max_print = 40;
-  static bit          verbose   = 1'b0;
+  static string       test_name  = "";
+  static int unsigned seed       = 0;
+  static int unsigned errors     = 0;
+  static int unsigned max_print  = 40;
+  static int unsigned max_errors = 1000;
+  static bit          verbose    = 1'b0;
 
   static function void error(string msg);
     errors++;
     if (errors <= max_print)
       $display("ERROR %0t test=%s seed=%0d: %s", $time, test_name, seed, msg);
     else if (errors == max_print + 1) $display("ERROR further messages suppressed");
+    if (errors >= max_errors) begin
+      $display("TEST FAILED %0d errors, stopped at %0t", errors, $time);
+      $fatal(1, "error limit reached");
+    end
   endfunction
 
   static function void info(string msg);
