@@ -14,6 +14,8 @@ module tb_coarse;
   localparam int unsigned MAX_DEC_H = MAX_HEIGHT / DEC_FACTOR;
   localparam int unsigned MAX_BLOCKS_X = MAX_WIDTH / 8;
   localparam int unsigned LB_ROOM = LB_LINES;
+  localparam int unsigned MAX_ERRORS = 1000;
+  localparam int unsigned STALL_CYCLES = 200_000;
 
   // ===========================================================================
   // Clock, reset and unit
@@ -78,6 +80,7 @@ module tb_coarse;
   string mode;
   int unsigned seed;
   int unsigned errors = 0;
+  int unsigned total_blocks = 0;
   int unsigned frames;
   int unsigned watchdog_cycles;
   int unsigned cycle = 0;
@@ -1426,7 +1429,6 @@ module tb_coarse;
   // ===========================================================================
 
   initial begin
-    int unsigned total_blocks;
     real         rate_sum;
     int unsigned rate_frames;
     int          rate_block;
@@ -1567,8 +1569,32 @@ module tb_coarse;
     if (cycle == watchdog_cycles) begin
       $display("ERROR watchdog at cycle %0d: %0d blocks out, %0d rows out, %0d rows tapped, %0d frames open, %0d read requests, %0d descriptors in",
                cycle, out_count, rows_out, rows_tapped, open_frame_count, read_requests, sent_q.size());
-      $display("TEST FAILED");
+      $display("TEST FAILED %0d errors", errors);
       $finish;
+    end
+  end
+
+  // Cycles in which the sink holds a valid descriptor are left out of the
+  // count without restarting it, so a unit that stops must trip it while the
+  // sink's gaps recur.
+  int unsigned stall_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (out_valid && out_ready) || out_count >= total_blocks) stall_count <= 0;
+    else if (!(out_valid && !out_ready)) stall_count <= stall_count + 1;
+    if (stall_count > STALL_CYCLES) begin
+      $display("ERROR watchdog: no descriptor out for %0d cycles, %0d of %0d blocks out, %0d descriptors in",
+               STALL_CYCLES, out_count, total_blocks, sent_q.size());
+      $display("TEST FAILED %0d errors", errors + 1);
+      $fatal(1, "cycle watchdog expired");
+    end
+  end
+
+  // error limit
+  always @(posedge clk) begin
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED %0d errors, stopped at cycle %0d", errors, cycle);
+      $fatal(1, "error limit reached");
     end
   end
 
