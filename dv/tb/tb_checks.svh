@@ -130,6 +130,39 @@ always @(posedge clk) begin
   end
 end
 
+// A test that waits while no work is pending is outside the count above, so
+// a run in which no port moves for QUIET_LIMIT cycles is ended as a hang.
+localparam int unsigned QUIET_LIMIT = 1_000_000;
+
+int unsigned quiet_cycles = 0;
+
+always @(posedge clk) begin
+  bit moved;
+  moved = (s_if.tvalid === 1'b1 && s_if.tready === 1'b1) ||
+        (m_if.tvalid === 1'b1 && m_if.tready === 1'b1) ||
+        (apb_if.psel === 1'b1 && apb_if.penable === 1'b1 && apb_if.pready === 1'b1) ||
+        (awvalid === 1'b1 && awready === 1'b1) || (wvalid === 1'b1 && wready === 1'b1) ||
+        (bvalid === 1'b1 && bready === 1'b1) || (arvalid === 1'b1 && arready === 1'b1) ||
+        (rvalid === 1'b1 && rready === 1'b1);
+  if (moved) quiet_cycles <= 0;
+  else quiet_cycles <= quiet_cycles + 1;
+
+  if (quiet_cycles == QUIET_LIMIT) begin
+    vtnr_tb_log::error($sformatf(
+                       {
+                         "hang: no port moved for %0d cycles, %0d beats queued at the ",
+                         "source, %0d frames begun, %0d frames started at the output"
+                       },
+                       QUIET_LIMIT,
+                       source == null ? 0 : source.queued(),
+                       monitor == null ? 0 : monitor.frames_begun,
+                       sink == null ? 0 : sink.frames_started
+                       ));
+    $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
+    $fatal(1, "cycle watchdog expired");
+  end
+end
+
 // ===========================================================================
 // DRAM content
 // ===========================================================================
