@@ -80,8 +80,17 @@ between clock edges while an enabled frame is in the unit, and, for a
 disabled frame, TVALID, TREADY and the payload equal to those at the input in
 the same cycle. A frame whose ENABLE or WIDTH differs must not enter before
 the earlier frame's last pixel is sent, and a cycle watchdog ends a run in
-which no pixel moves for 40,000 cycles. The tests run in a build of at most
-512 x 512 pixels, and ``spatial_full`` runs the full-size build.
+which no pixel moves for 40,000 cycles, not counting the cycles in which the
+testbench itself holds the output or idles the input. The tests run in a
+build of at most 512 x 512 pixels, and ``spatial_full`` runs the full-size
+build.
+
+Every testbench stops a run at 1,000 errors with ``TEST FAILED`` and the
+count, so that a fault that keeps data moving still ends in a verdict. The
+coarse and composer testbenches end a run in which no descriptor leaves the
+unit for 200,000 cycles while the sink is ready. The top-level testbench fails
+an APB access that gets no PREADY within 1,000 cycles and ends a run in which
+no port moves for 1,000,000 cycles.
 
 3 Simulators and Start States
 =============================
