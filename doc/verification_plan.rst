@@ -723,18 +723,18 @@ The table below gives each figure, its measured value and its limit.
 ============================================== ========================== ========== ========
 Figure                                         Run of ``make test-model`` Measured   Limit
 ============================================== ========================== ========== ========
-Speckle, K = 3                                 ``steered3/steered16``     1.89       1.56
-Speckle, K = 5                                 ``steered5/steered16``     2.38       2.01
-Shadow depth kept, K = 3                       ``steered3/steered16``     0.368      0.417
-Shadow depth kept, K = 5                       ``steered5/steered16``     0.217      0.250
+Speckle, K = 3                                 ``steered3/steered16``     1.73       1.56
+Speckle, K = 5                                 ``steered5/steered16``     2.28       2.01
+Shadow depth kept, K = 3                       ``steered3/steered16``     0.369      0.417
+Shadow depth kept, K = 5                       ``steered5/steered16``     0.240      0.250
 Registration outside the bands, K = 3, 16x16   ``steered3_sub/steered16`` 21 of 21   Reported
 Registration inside the bands, K = 3, 16x16    ``steered3_sub/steered16`` 0 of 23    Reported
-Registration outside the bands, K = 3, 8x8     ``steered3_sub/steered8``  174 of 370 Reported
-Registration inside the bands, K = 3, 8x8      ``steered3_sub/steered8``  5 of 99    Reported
+Registration outside the bands, K = 3, 8x8     ``steered3_sub/steered8``  234 of 370 Reported
+Registration inside the bands, K = 3, 8x8      ``steered3_sub/steered8``  15 of 99   Reported
 Registration outside the bands, K = 5, 16x16   ``steered5_sub/steered16`` 33 of 33   Reported
-Registration inside the bands, K = 5, 16x16    ``steered5_sub/steered16`` 5 of 33    Reported
-Registration outside the bands, K = 5, 8x8     ``steered5_sub/steered8``  365 of 567 Reported
-Registration inside the bands, K = 5, 8x8      ``steered5_sub/steered8``  13 of 155  Reported
+Registration inside the bands, K = 5, 16x16    ``steered5_sub/steered16`` 7 of 33    Reported
+Registration outside the bands, K = 5, 8x8     ``steered5_sub/steered8``  391 of 567 Reported
+Registration inside the bands, K = 5, 8x8      ``steered5_sub/steered8``  26 of 155  Reported
 ============================================== ========================== ========== ========
 
 The throughput and latency runs of section 5 are repeated at K = 3 and 5 with
