@@ -266,6 +266,7 @@
     longint unsigned pen;
     int              dc;
     int              dr;
+    int              difference;
     int              level;
     longint unsigned cost;
     longint unsigned best_cost;
@@ -318,9 +319,14 @@
         level = coarse_level(f, ref1, g, sx, sy, columns, cx, cy);
         for (int j = 0; j < 4; j++) begin
           for (int i = 0; i < columns; i++) begin
-            dc = f.dec[sy[j]*dec_w+sx[i]];
-            dr = ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)] - level;
-            cost += dc > dr ? dc - dr : dr - dc;
+            dc = int'(f.dec[sy[j]*dec_w+sx[i]]);
+            dr = int'(ref1.dec[clamp(sy[j]+cy, 0, dec_h-1)*dec_w+clamp(sx[i]+cx, 0, dec_w-1)]) -
+                 level;
+            // The difference is taken as an int first. Added straight to the
+            // unsigned cost it would be zero-extended, and a compensated
+            // reference sample below zero would wrap the SAD.
+            difference = dc > dr ? dc - dr : dr - dc;
+            cost += longint'(difference);
           end
         end
         plain[cy+span][cx+span] = cost;
