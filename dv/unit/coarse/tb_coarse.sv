@@ -397,6 +397,18 @@ module tb_coarse;
 
       if ((mode == "narrow" || mode == "mosaic") && f_ref[f]) carve_mosaic(f, dw, dh);
 
+      // Near-black last rows and columns, so that a compensated reference
+      // sample of an edge block can fall below zero.
+      if (mode == "edge") begin
+        for (int y = 0; y < dh; y++) begin
+          for (int x = 0; x < dw; x++) begin
+            if (y >= dh - 3 || x >= dw - 3) begin
+              dec_image[f][y][x] = scaled($urandom_range(0, 3), f_depth[f]);
+            end
+          end
+        end
+      end
+
       // The first block row of every frame is flat, so its vectors follow
       // the prediction alone.
       if (mode == "newframe") begin
@@ -952,6 +964,7 @@ module tb_coarse;
   } offset_case_e;
 
   int unsigned case_count[CASES];
+  int unsigned below_zero = 0;  // compensated reference samples below zero
   string case_name[CASES] = '{
       "offset 0",
       "offset 1",
@@ -1043,6 +1056,7 @@ module tb_coarse;
 
         for (int j = 0; j < 4; j++) begin
           for (int i = 0; i < columns; i++) begin
+            if (int'(sample(f - 1, xs[i] + cx, ys[j] + cy)) - int'(offset) < 0) below_zero++;
             sad += absi(int'(sample(f - 1, xs[i] + cx, ys[j] + cy)) -
                         int'(sample(f, xs[i], ys[j])) - int'(offset));
           end
@@ -1530,6 +1544,13 @@ module tb_coarse;
              design_count);
     for (int k = 0; k < CASES; k++) $display("RESULT axis case %-30s %0d", case_name[k], case_count[k]);
     if (mode == "surface") check_cases();
+    if (mode == "edge") begin
+      $display("RESULT %0d compensated reference samples below zero", below_zero);
+      if (below_zero == 0) begin
+        $display("ERROR edge mode reached no compensated reference sample below zero");
+        errors++;
+      end
+    end
     if (mode == "level") begin
       $display("RESULT K %0d: %0d of %0d blocks with a reference at the true vector", f_angles[1],
                true_vectors, ref_blocks - lost_blocks);
