@@ -742,14 +742,11 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
 1. The figures are measured on the model. The block's outputs on the same
    phantoms are compared with the model in ``cmp_phantom_*``, so they hold
    for the block only where those tests pass.
-2. Eight compounding tests fail on this build and are listed in
-   ``dv/tests/known_issues.txt`` with their first differences: five where
-   the block's vectors differ from the model's on a few blocks, most of them
-   in the last block row or column (``cmp_flush_k3``,
-   ``cmp_malformed_short_k3``, ``cmp_malformed_tuser_k5``,
-   ``cmp_sink_hold_k5``, ``cmp_size_change_k4``), ``cmp_reset_k3``, and
-   ``cmp_random_s327`` and ``_s329``, whose test writes a register set while
-   a start of frame waits for its slot, which the model cannot follow.
+2. Three compounding tests fail on this build and are listed in
+   ``dv/tests/known_issues.txt`` with their first differences:
+   ``cmp_reset_k3``, and ``cmp_random_s327`` and ``_s329``, whose test
+   writes a register set while a start of frame waits for its slot, which
+   the model cannot follow.
 3. A scene cut to a scene that differs mostly in level is not declared while
    compounding, because the confidence test sees the compensated SAD. At K =
    3 the model and the block declare no cut on frame 3 of ``scene_cut.hex``
