@@ -768,13 +768,10 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
 1. The figures are measured on the model. The block's outputs on the same
    phantoms are compared with the model in ``cmp_phantom_*``, so they hold
    for the block only where those tests pass.
-2. Six compounding tests fail on this build and are listed in
-   ``dv/tests/known_issues.txt`` with their first differences: six where
-   the block's vectors differ from the model's on a few blocks, most of them
-   in the last block row or column (``cmp_flush_k3``,
-   ``cmp_malformed_short_k3``, ``cmp_malformed_tuser_k5``,
-   ``cmp_sink_hold_k5``, ``cmp_size_change_k4``, and ``cmp_scene_cut_k3`` on
-   one inner block from the level step of ``scene_cut.hex`` on).
+2. One compounding test fails on this build and is listed in
+   ``dv/tests/known_issues.txt`` with its first differences:
+   ``cmp_scene_cut_k3``, where the vectors of one inner block differ from
+   the model's from the level step of ``scene_cut.hex`` on.
 3. A new scene that differs from the old one mostly in level is not declared
    a cut while compounding, because the confidence test sees the compensated
    SAD. ``cmp_scene_cut_k3`` checks this on ``scene_cut.hex`` and checks the
