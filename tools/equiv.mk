@@ -12,7 +12,10 @@
 # their parent is proved with them as black boxes. A module kept in this way
 # is kept wherever it is placed. vtnr_composer is split because as one unit of
 # some 256,000 cells it gave no answer in 1,800 s. vtnr_composer_refine and
-# vtnr_input are split because, whole, they gave no answer in 4,800 s. The
+# vtnr_input are split because, whole, they gave no answer in 4,800 s.
+# vtnr_coarse is split because, whole, it gave no answer in the 2,792 s of a
+# run without hints or the 3,139 s of one with them, after which both runs
+# were stopped. Split, its six modules were proved in 200 s or less each. The
 # modules in EQ_INLINE stay inside their parents, because the FIFO is placed
 # with many sets of parameters across the design.
 # The units in EQ_HINT_UNITS are synthesized again on their own, with the
@@ -23,7 +26,7 @@
 EQ_DIR          = $(BUILD)/eq
 EQ_SIZE         ?= reduced
 EQ_SYN_OUT      = $(SYN_DIR)/$(EQ_SIZE)_units
-EQ_SPLIT        ?= vtnr_composer vtnr_composer_refine vtnr_input
+EQ_SPLIT        ?= vtnr_composer vtnr_composer_refine vtnr_input vtnr_coarse
 EQ_INLINE       ?= vtnr_fifo
 EQ_HINT_UNITS   ?= vtnr_sad_array
 EQ_CLOCK_PERIOD = $(shell sed -n 's/^set clock_period *//p' syn/vtnr.sdc)
