@@ -22,17 +22,24 @@ one and is laid out whole. The table below gives the netlist of this RTL
 written by ``make equiv`` on 3 threads, which is the one laid out in
 section 2.
 
-=================================== ==============
-Figure                              Value
-=================================== ==============
-Cells                               879,762
-Registers                           192,709
-Macros                              128
-Area                                200,974.0 um2
-Estimated worst slack               +359 ps
-Wall time                           292 s
-Measured by                         ``make equiv``
-=================================== ==============
+=================================== ================= =================
+Figure                              This RTL          Release 1.1
+=================================== ================= =================
+Cells                               958,164           879,762
+Registers                           208,613           192,709
+Macros                              128               128
+Area                                212,737.1 um2     200,974.0 um2
+Estimated worst slack               -1 ps             +359 ps
+Unbuffered worst slack              -490.2 ps         (not recorded)
+Wall time                           621 s             292 s
+Measured by                         ``make equiv``    ``make equiv``
+=================================== ================= =================
+
+The estimate of this netlist and its unbuffered timing both give their
+latest path inside the sequencer, from ``frame_count_r`` to
+``list_len_r``. Layout met it (section 2.2). The flat netlist of ``make
+synth-reduced`` of this RTL is described in ``doc/synthesis.rst`` section
+4.1.
 
 The targets read the RTL in ``rtl/`` of the work tree. ``SOURCE_ROOT=DIR``
 makes ``make equiv``, ``make synth-reduced`` and ``make gate`` read
@@ -132,45 +139,49 @@ stopped can be continued from its last finished stage with
 2.2 Results
 -----------
 
-One run of ``make pnr`` was made on the netlist of section 1, from a clean
-copy of this RTL, on 4 cores. The table below gives its figures beside those
-of the last run of release 1.0, read by ``layout/pnr_summary.py`` from the
-flow's final metrics and reports, with the timing taken from extracted
-parasitics. The target of every slack is 0 ps or more and the target of the
-router violations is 0.
+One run of ``make pnr`` was made on the netlist of section 1, in the work
+tree of this RTL, on 3 cores. The table below gives its figures beside those
+of release 1.1, read by ``layout/pnr_summary.py`` from the flow's final
+metrics and reports, with the timing taken from extracted parasitics. The
+target of every slack is 0 ps or more and the target of the router
+violations is 0.
 
 ======================================== ================ ================
-Figure                                   This RTL         Release 1.0
+Figure                                   This RTL         Release 1.1
 ======================================== ================ ================
-Die area                                 535,811 um2      518,854 um2
-Core area                                506,699 um2      490,041 um2
-Cell area                                213,704 um2      206,057 um2
-Macro area                               76,495 um2       74,623 um2
-Utilisation of the core                  42.2%            42.0%
-Macros                                   128              120
-Hold buffers, clock tree stage           623              1,936
-Hold buffers, global route stage         5,725            5,612
-Setup worst slack, WC                    +19.3 ps         +150.2 ps
-Setup worst slack, BC                    +311.5 ps        +371.3 ps
-Hold worst slack, WC                     +48.2 ps         +46.7 ps
-Hold worst slack, BC                     +9.1 ps          +13.8 ps
+Die area                                 565,811 um2      535,811 um2
+Core area                                535,701 um2      506,699 um2
+Cell area                                225,975 um2      213,704 um2
+Macro area                               76,495 um2       76,495 um2
+Utilisation of the core                  42.2%            42.2%
+Macros                                   128              128
+Port bits                                840              837
+Hold buffers, clock tree stage           1,026            623
+Hold buffers, global route stage         4,725            5,725
+Setup worst slack, WC                    +197.5 ps        +19.3 ps
+Setup worst slack, BC                    +374.2 ps        +311.5 ps
+Hold worst slack, WC                     +41.1 ps         +48.2 ps
+Hold worst slack, BC                     +6.3 ps          +9.1 ps
 Setup and hold violations                0                0
 Router violations                        0                0
 Antenna violations                       0                0
-Wall time                                2,272 s          3,405 s
+Cores                                    3                4
+Wall time                                1,830 s and      2,272 s
+                                         3,271 s
 Measured by                              ``make pnr``     ``make pnr``
 ======================================== ================ ================
 
-After the clock tree the setup slack was -343.1 ps, on the reset's path to
-``o_m_axi_wvalid``. After timing repair at global route it was still
--356.0 ps by the global route's parasitics, with 6 failing endpoints, on the
-path from ``i_apb_penable`` to ``o_apb_prdata[0]``. The pin placer put
-``o_apb_prdata[0]``, ``[10]`` and ``[11]`` on the right edge of the die at
-about (732, 254) um, while the APB inputs and the other read data bits are
-on the bottom edge between x = 300 um and 440 um. The driver of these port
-bits is held and never sized (section 2.1). With the extracted parasitics of the routed wires the
-path has +19.3 ps. Detailed routing took 232 s and up to 12.3 GB. The
-machine ran other jobs during the run.
+The first call of ``make pnr`` was ended in global placement by the kernel's
+out-of-memory killer after 1,830 s, while other jobs held most of the
+machine's 23 GB. The call ``make pnr PNR_RESUME=1`` then ran global placement
+again and finished the flow in 3,271 s. Its stages took 18.0 minutes in
+global placement, 11.1 in the clock tree stage, 5.3 in global route and 5.9
+in detailed routing, which peaked at 12.9 GB.
+
+After the clock tree the setup slack was -352.2 ps, on the reset's path to
+``o_m_axi_wvalid``. After timing repair at global route it was +126.4 ps by
+the global route's parasitics, with no failing endpoint, and +197.5 ps with
+the extracted parasitics of the routed wires.
 
 2.3 Worst Paths
 ---------------
@@ -179,30 +190,32 @@ The table below gives the worst path of each check and corner, from the
 final reports (``6_setup_WC.rpt`` and the three others) of the run of this
 RTL.
 
-===== ====== ========== ======================================= ====================================================================================
-Check Corner Slack      Start point                             End point
-===== ====== ========== ======================================= ====================================================================================
-setup WC     +19.32 ps  ``i_apb_psel``                          ``o_apb_prdata[0]``
-setup BC     +311.45 ps ``i_apb_psel``                          ``o_apb_prdata[0]``
-hold  WC     +48.15 ps  ``i_s_axis_tlast``                      ``u_input/u_slice/spare_r[16]``
-hold  BC     +9.07 ps   ``u_writeout/u_data_fifo.rd_ptr_r[1]``  ``u_writeout/u_data_fifo.u_ram.g_macro.g_row[0].g_col[5].g_32x46.u_macro``
-===== ====== ========== ======================================= ====================================================================================
+===== ====== ========== ========================================================================== ====================================================================================
+Check Corner Slack      Start point                                                                End point
+===== ====== ========== ========================================================================== ====================================================================================
+setup WC     +197.53 ps ``i_rst_n``                                                                ``o_m_axis_tvalid``
+setup BC     +374.20 ps ``i_rst_n``                                                                ``o_m_axis_tvalid``
+hold  WC     +41.05 ps  ``u_coarse/u_select.multiple_r[111]``                                      ``u_coarse/u_select.multiple_s2_r[111]``
+hold  BC     +6.32 ps   ``u_cache/g_ref[1].u_ref_cache.g_port[1].u_port.rsp_r[203]``               ``u_warp/g_window[1].u_odd.g_macro.g_row[0].g_col[4].g_32x46.u_macro``
+===== ====== ========== ========================================================================== ====================================================================================
 
-The worst setup paths are port-to-port paths. The APB select runs through
-the register read multiplexer to the read data, which the specification
-makes valid in the access phase without a wait state. Its last gate is the
-held driver of the unit's output bit, which drives the wire to the pin
-(264 ps of gate delay and 80 ps of wire at WC). After the three read data
-bits on the right edge (+19.3 ps to +26.4 ps), the next paths at WC are the
-reset's paths to ``o_s_axis_tready`` (+66.1 ps) and ``o_m_axis_tvalid``
-(+68.7 ps), which must be low in the cycle in which the reset is sampled.
-In release 1.0 every path had +150.2 ps or more at WC.
+The five worst setup paths of each corner are the reset's paths to the valid
+outputs and ``o_s_axis_tready``, which must be low in the cycle in which the
+reset is sampled. At WC they are followed by ``o_s_axis_tready``
+(+248.1 ps), ``o_m_axi_arvalid`` (+271.9 ps), ``o_m_axi_awvalid``
+(+280.4 ps) and ``o_m_axi_wvalid`` (+281.9 ps). Every path between
+registers therefore has +197.5 ps or more at WC, the sequencer's path of
+section 1 among them. In release 1.1 the worst setup path ran from
+``i_apb_psel`` to ``o_apb_prdata[0]`` (+19.3 ps at WC), through three read
+data bits that the pin placer had put on the far edge of the die. In this
+run the APB read data paths are not among the five worst of either corner.
 
 2.4 Earlier Runs
 ----------------
 
-Four runs of ``make pnr`` were made on the netlist of release 1.0, the first
-two on 4 cores, the third on 8 and the fourth on 6. In the first, the drivers
+The run of release 1.1 is given in sections 2.2 and 2.3. Four runs of
+``make pnr`` were made on the netlist of release 1.0, the first two on 4
+cores, the third on 8 and the fourth on 6. In the first, the drivers
 of constant port bits were released after the floorplan like the others, and
 repair removed one of them (bit 260 of the decimator's current-line output,
 which no unit reads). The second run keeps those drivers, but released those
@@ -246,7 +259,8 @@ design unit by unit.
 The target first synthesizes the reduced build again, with the script,
 libraries, constraints and settings of ``make synth-reduced`` and one change.
 Every child of ``vtnr_top`` and the children of ``vtnr_composer``,
-``vtnr_composer_refine`` and ``vtnr_input`` (``EQ_SPLIT``) are kept as modules
+``vtnr_composer_refine``, ``vtnr_input`` and ``vtnr_coarse`` (``EQ_SPLIT``)
+are kept as modules
 with the names and ports of their sources, and no logic is optimised across
 their borders. These three units are split further because, as whole units,
 they gave no answer within budgets of 1,800 s (``vtnr_composer``) and
@@ -311,54 +325,81 @@ border are no longer shared.
 -----------
 
 The table below gives the result of each module of the synthesized netlist of
-section 1 and of the routed netlist of section 2.2, with the units split as in
-section 3.1. Both were proved from a clean copy of this RTL, each module
-against the same reference, two jobs at a time, each job on one thread with a
-budget of 4,800 s and 3 GB (``EQ_JOBS``, ``EQ_RSS_GB``). The two SAD arrays
-ran with hints, whose synthesis is left out of the wall times. The machine ran
+section 1 and of the routed netlist of section 2.2. That netlist was
+synthesized with ``vtnr_coarse`` kept whole, before it was added to
+``EQ_SPLIT``. Both netlists were proved in the work tree of this RTL, each
+module against the same reference, each job on one thread with a budget of
+4,800 s and 5 GB. The synthesized netlist ran two jobs at a time
+(``EQ_JOBS``). The routed netlist ran in three calls of ``make equiv
+EQ_NETLIST=...`` with ``EQ_ONLY``, one job at a time in two calls and two in
+the third, with the jobs of ``vtnr_coarse`` left out. The two SAD arrays ran
+with hints, whose synthesis is left out of the wall times. The machine ran
 other jobs at the same time, so the wall times vary with its load.
 
-============================== ======= =========== ===== ============ ========== =====
-Module                         Cells   Synthesized Time  Routed cells Routed     Time
-============================== ======= =========== ===== ============ ========== =====
-``vtnr_cache``                 209,404 equivalent  276 s 223,858      equivalent 152 s
-``vtnr_composer_refine``       194,475 equivalent  422 s 208,132      equivalent 341 s
-``vtnr_fine``                  111,923 equivalent  240 s 123,910      equivalent 239 s
-``vtnr_coarse``                65,577  equivalent  68 s  71,175       equivalent 78 s
-``vtnr_sad_array`` (fine)      42,782  equivalent  63 s  45,219       equivalent 107 s
-``vtnr_sad_array`` (refine)    42,592  equivalent  55 s  45,194       equivalent 98 s
-``vtnr_warp``                  30,913  equivalent  22 s  39,190       equivalent 38 s
-``vtnr_input_dec``             22,810  equivalent  8 s   23,865       equivalent 14 s
-``vtnr_input_bsum``            17,718  equivalent  9 s   18,391       equivalent 11 s
-``vtnr_dma``                   17,343  equivalent  9 s   20,385       equivalent 15 s
-``vtnr_filter``                15,435  equivalent  5 s   17,247       equivalent 9 s
-``vtnr_seq``                   14,329  equivalent  5 s   15,170       equivalent 8 s
-``vtnr_spatial``               10,916  equivalent  15 s  12,322       equivalent 23 s
-``vtnr_composer``              10,446  equivalent  5 s   14,156       equivalent 6 s
-``vtnr_field_join``            9,873   equivalent  2 s   10,403       equivalent 3 s
-``vtnr_stats``                 9,152   equivalent  8 s   9,406        equivalent 11 s
-``vtnr_confidence``            8,572   equivalent  4 s   10,207       equivalent 4 s
-``vtnr_input``                 8,114   equivalent  11 s  8,761        equivalent 11 s
-``vtnr_field_writer``          6,295   equivalent  3 s   7,054        equivalent 4 s
-``vtnr_writeout``              6,251   equivalent  19 s  6,906        equivalent 24 s
-``vtnr_composer_load``         6,244   equivalent  3 s   6,804        equivalent 3 s
-``vtnr_emitter``               5,871   equivalent  4 s   6,221        equivalent 4 s
-``vtnr_composer_front``        4,846   equivalent  4 s   5,721        equivalent 3 s
-``vtnr_composer_band``         3,203   equivalent  2 s   4,331        equivalent 2 s
-``vtnr_linebuf``               3,107   equivalent  6 s   4,368        equivalent 4 s
-``vtnr_regs``                  1,436   equivalent  1 s   1,636        equivalent 2 s
-``vtnr_input_slice``           142     equivalent  1 s   152          equivalent 1 s
-``vtnr_top``                   20      equivalent  2 s   4,996        equivalent 2 s
-============================== ======= =========== ===== ============ ========== =====
+============================== ======= =========== ======= ============ ========== =======
+Module                         Cells   Synthesized Time    Routed cells Routed     Time
+============================== ======= =========== ======= ============ ========== =======
+``vtnr_cache``                 210,532 equivalent  274 s   224,359      equivalent 213 s
+``vtnr_composer_refine``       197,418 equivalent  483 s   213,575      equivalent 674 s
+``vtnr_coarse``                124,294 no answer   2,792 s              not run
+``vtnr_fine``                  113,636 equivalent  160 s   126,026      equivalent 150 s
+``vtnr_sad_array`` (fine)      45,989  equivalent  211 s   48,144       equivalent 156 s
+``vtnr_sad_array`` (refine)    45,949  equivalent  283 s   48,600       equivalent 186 s
+``vtnr_warp``                  31,245  equivalent  72 s    39,465       equivalent 67 s
+``vtnr_input_dec``             22,912  equivalent  34 s    23,798       equivalent 24 s
+``vtnr_filter``                17,741  equivalent  24 s    19,007       equivalent 18 s
+``vtnr_input_bsum``            17,714  equivalent  16 s    18,374       equivalent 25 s
+``vtnr_dma``                   17,333  equivalent  37 s    19,246       equivalent 34 s
+``vtnr_seq``                   14,738  equivalent  23 s    15,654       equivalent 15 s
+``vtnr_composer_load``         11,366  equivalent  18 s    12,429       equivalent 9 s
+``vtnr_spatial``               10,691  equivalent  31 s    12,090       equivalent 22 s
+``vtnr_composer``              10,446  equivalent  21 s    13,112       equivalent 9 s
+``vtnr_field_join``            9,873   equivalent  13 s    10,436       equivalent 8 s
+``vtnr_stats``                 8,786   equivalent  35 s    9,069        equivalent 33 s
+``vtnr_confidence``            8,578   equivalent  15 s    9,526        equivalent 8 s
+``vtnr_input``                 8,114   equivalent  106 s   8,691        no answer  2,027 s
+``vtnr_field_writer``          6,296   equivalent  10 s    7,088        equivalent 7 s
+``vtnr_writeout``              6,261   equivalent  36 s    6,902        equivalent 28 s
+``vtnr_emitter``               5,875   equivalent  13 s    6,191        equivalent 8 s
+``vtnr_composer_front``        4,442   equivalent  6 s     4,799        equivalent 6 s
+``vtnr_composer_band``         3,199   equivalent  3 s     4,142        equivalent 3 s
+``vtnr_linebuf``               3,107   equivalent  8 s     3,978        equivalent 10 s
+``vtnr_regs``                  1,467   equivalent  3 s     1,568        equivalent 2 s
+``vtnr_input_slice``           169     equivalent  2 s     192          equivalent 2 s
+``vtnr_top``                   20      equivalent  2 s     4,574        equivalent 3 s
+============================== ======= =========== ======= ============ ========== =======
 
-Every module of both netlists is proved, so ``make equiv`` passes on this
-RTL, in 980 s with its synthesis, and so does ``make equiv EQ_NETLIST=...``
-on the routed netlist, in 687 s. Before the proof of the routed netlist, 17
-top-level nets without a driver were connected again (section 3.2). Sixteen
-carry bits of the context table, each of which 4 to 10 units do not read,
-and one carries bit 255 of the DMA's read data, which the composer does not
-read. Every one was driven by the sequencer's or the DMA's output in the
-netlist that was laid out.
+``vtnr_coarse`` gave no answer as one unit. Its job was stopped after 2,792 s
+to free memory for the layout, and a second job with hints of its own
+(``EQ_HINT_UNITS``) gave no answer in 3,139 s and was stopped as well, so
+``make equiv`` fails on this netlist with 27 of 28 modules proved. On the
+routed netlist 26 modules are proved. The job of ``vtnr_input`` gave no answer
+in 2,027 s, where the synthesized one took 106 s, and was then stopped. Before
+the proof of the routed netlist, 37 top-level nets without a driver were
+connected again (section 3.2). Every one carries a bit of the context table
+that 9 or 10 units do not read, and every one was driven by the sequencer's
+output in the netlist that was laid out.
+
+The reduced build was then synthesized again with ``vtnr_coarse`` in
+``EQ_SPLIT`` (``make equiv EQ_SPLIT=...``), and the six modules of the coarse
+estimator in that netlist were proved, two jobs at a time. The table below
+gives them. This netlist has not been laid out, and its other modules were
+not proved, apart from ``vtnr_top``.
+
+============================== ======= =========== =======
+Module                         Cells   Result      Time
+============================== ======= =========== =======
+``vtnr_coarse_search``         48,026  equivalent  200 s
+``vtnr_coarse_select``         36,254  equivalent  58 s
+``vtnr_coarse_load``           29,002  equivalent  45 s
+``vtnr_coarse_result``         10,026  equivalent  15 s
+``vtnr_coarse_surface``        5,573   equivalent  4 s
+``vtnr_coarse``                2,507   equivalent  4 s
+============================== ======= =========== =======
+
+In release 1.1 every module of both netlists was proved (28 of 28), after 17
+top-level nets of the routed netlist were connected again. Sixteen carried
+bits of the context table and one bit 255 of the DMA's read data.
 
 In release 1.0 the routed netlist was proved after 24 top-level nets without
 a driver were connected again (section 3.2). Four carried bits 50, 54, 55 and
@@ -410,48 +451,50 @@ error, and the check passes.
 
 The table below gives the three tests of the default ``GATE_TESTS`` list,
 run by ``make gate`` on the routed netlist of section 2.2
-(``GATE_NETLIST``) and on the synthesized netlist of section 1, from a clean
-copy of this RTL. Each test ran in a call of its own on one thread, three at
-a time on the routed netlist and two at a time on the synthesized one.
+(``GATE_NETLIST``) in the work tree of this RTL, and ``top_smoke``, run on
+the synthesized netlist of section 1 to try the target before layout ended.
+Each test ran in a call of its own on one thread, the three routed tests at
+the same time.
 
 =============================== =========== ====== ============================== ========= ==========
 Test                            Netlist     Result Figures                        Edges     Wall time
                                                                                   checked
 =============================== =========== ====== ============================== ========= ==========
-``top_motion_accuracy_b16``     routed      fail   128x96, 11 frames, 89.1% of    145,218   1,010 s
+``top_motion_accuracy_b16``     routed      fail   128x96, 11 frames, 87.1% of    145,347   2,027 s
                                                    350 blocks within a quarter
                                                    pixel (target 95%)
-``top_motion_accuracy_b16``     synthesized fail   as above                       145,218   773 s
-``top_random_s11``              routed      pass   232x72 filter on, 64x64 off,   207,598   1,584 s
+``top_random_s11``              routed      pass   232x72 and 107x73, filter on,  145,801   2,145 s
                                                    8 frames
-``top_random_s11``              synthesized pass   232x72 filter on, 64x64 off,   207,598   1,131 s
-                                                   8 frames
-``top_motion_read_error_b16``   routed      pass   96x96, read errors in frames   122,640   929 s
+``top_motion_read_error_b16``   routed      pass   96x96, read errors in frames   122,642   1,472 s
                                                    5 to 7, 9 frames
-``top_motion_read_error_b16``   synthesized pass   as above                       122,640   879 s
+``top_smoke``                   synthesized pass   64x64, 5 frames                38,238    456 s
 =============================== =========== ====== ============================== ========= ==========
 
 Every frame of every test matched the reference model, and the check of
 section 4.1 found every control output known at every edge after reset.
-``top_motion_accuracy_b16`` misses its accuracy target on both netlists. A
-run of the RTL in the same simulator, with the same seed and the reduced
-build's defines, gives the same 89.1%, so the netlists act as the RTL does.
-The testbench draws the spatial filter's register settings of the test in
-the simulator (STRENGTH 61, THRESHOLD 37 and GAIN 0 with the filter off in
-this run), and the draw also changes the test's scene. The model's own
-vectors put only 312 of the 350 blocks within a quarter pixel in this run,
-so the scene is harder for any design that runs it. The two-state runs of ``make test`` draw other settings, and the test is not
-listed among their failures. The testbench now draws the filter's settings
-from a generator of their own, and with it ``top_motion_accuracy_b16``
-passes on the routed netlist (96.9%, 145,549 edges checked, 635 s). The machine ran other jobs at the same time, so
-the wall times are longer than those of an idle machine.
+``top_motion_accuracy_b16`` misses only its accuracy target. A run of the RTL
+in the same simulator, with the same seed and the reduced build's defines,
+gives the same 87.1% with all 11 frames matching the model, so the netlist
+acts as the RTL does. In that run the model's own vectors put 305 of the 350
+blocks within a quarter pixel. The test was not run on the synthesized
+netlist.
+
+In release 1.1 the three default tests passed on the routed netlist, with
+``top_motion_accuracy_b16`` at 96.9%.
 
 5 Known Issues and Limits
 =========================
 
 The list below gives the open issues and limits of these targets.
 
-* The routed netlist is proved with 17 top-level connections to unit input
+* ``vtnr_coarse`` is not proved on the netlist that was laid out, nor on the
+  routed one, because as one unit it gave no answer (section 3.3). Its six
+  modules were proved in a netlist synthesized with it in ``EQ_SPLIT``, which
+  has not been laid out. The next layout must be of such a netlist.
+* ``vtnr_input`` is not proved on the routed netlist. Its job gave no answer
+  in 2,027 s and was stopped, where the synthesized module was proved in
+  106 s (section 3.3). In release 1.1 both took 11 s.
+* The routed netlist is proved with 37 top-level connections to unit input
   bits that no cell reads restored first (sections 3.2 and 3.3). The router
   writes these nets without a driver, and the proof covers the netlist with
   them connected as in the netlist that was laid out.
@@ -464,10 +507,11 @@ The list below gives the open issues and limits of these targets.
   data from the select and enable inputs, and the reset's paths to the
   valid outputs and ``o_s_axis_tready``. They depend on where the pins are
   placed, and the pin placer does not keep the APB pins together. In the run
-  of this RTL three read data bits were placed on the far edge of the die,
-  and their path, which missed by 356.0 ps by the global route's parasitics
-  after repair, met by 19.3 ps after extraction (section 2.2). The next run
-  may place them worse. Keeping the APB pins in one group at pin placement
+  of release 1.1 three read data bits were placed on the far edge of the
+  die, and their path, which missed by 356.0 ps by the global route's
+  parasitics after repair, met by 19.3 ps after extraction. In the run of
+  this RTL the reset's path to ``o_m_axis_tvalid`` is the worst
+  (+197.5 ps at WC, section 2.3). The next run may place the pins worse. Keeping the APB pins in one group at pin placement
   (``layout/pins.tcl``) has not been tried.
 * The minimum port delays are taken from the clock pin of
   ``u_regs.slverr_r``, which stands for the far side's clock. A port whose
@@ -479,12 +523,14 @@ The list below gives the open issues and limits of these targets.
   the unit reads, are held through layout, so they are never sized.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
-* Detailed routing of the reduced netlist needs about 12 GB.
-* With the testbench of the frozen RTL, ``top_motion_accuracy_b16`` fails
-  its accuracy target in the four-state simulator (89.1% against 95%) on
-  the synthesized and routed netlists and on the RTL alike, with every frame
-  matching the model (section 4.2). The later testbench passes it on the
-  routed netlist. The other two default tests were not run again with it.
+* Detailed routing of the reduced netlist needs about 13 GB, and global
+  placement about 9 GB. The first call of ``make pnr`` on this RTL was ended
+  by the kernel's out-of-memory killer while other jobs shared the machine
+  (section 2.2).
+* ``top_motion_accuracy_b16`` fails its accuracy target in the four-state
+  simulator (87.1% against 95%) on the routed netlist and on the RTL alike,
+  with every frame matching the model (section 4.2). In release 1.1 it
+  passed on the routed netlist (96.9%).
 * The gate-level runs are without timing. The macro views return the RAM
   models' data, so they do not show the undefined read data that the real
   macros give after an idle cycle.

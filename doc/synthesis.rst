@@ -142,9 +142,7 @@ one load. Hold is not timed at this step. The table below gives the figures
 of the full build of this RTL, read from ``timing_summary.txt``. The layout
 and the equivalence check take the reduced netlist of ``make equiv``
 (``doc/layout.rst``), which keeps the units and has no summary of this kind.
-``make synth-reduced`` was not run on this RTL. On the RTL of release 1.0 it
-gave an estimated worst slack of +62 ps and an unbuffered worst slack of
-+139.8 ps.
+The flat reduced build of this RTL is given after the full build's paths.
 
 ================================== ==================
 Figure                             ``make synth``
@@ -177,6 +175,36 @@ path runs from ``i_m_axi_rvalid`` to the read pool's allow flag
 at the write data of its line store (``u_emitter.user_r`` to the macros'
 ``wdata_in``, +285.8 ps), because each data bit of the store's write word
 drives the same pin of 64 register files and is left unbuffered.
+
+The table below gives the flat reduced build of this RTL (coarse prediction
+and compounding), read from ``timing_summary.txt`` of ``make
+synth-reduced``. On the RTL of release 1.0 the same target gave an estimated
+worst slack of +62 ps and an unbuffered worst slack of +139.8 ps.
+
+================================== ========================
+Figure                             ``make synth-reduced``
+================================== ========================
+Cells                              912,544
+Flip-flops                         199,035
+Macros                             128
+Total area                         206,577 um2
+Macro area                         73,978 um2
+Flip-flop area                     58,042 um2
+Other logic area                   74,557 um2
+Estimated worst slack              +3 ps
+Unbuffered worst slack             -325.8 ps
+Unbuffered total negative slack    -1,149.3 ps
+Unbuffered failing endpoints       4
+Unbuffered failures at macro pins  0
+Threads                            3
+Wall time                          739 s
+================================== ========================
+
+The four failing endpoints are in the sequencer, from ``frame_count_r`` to
+``list_len_r``. The estimate names the reset's path to ``o_m_axi_wvalid`` as
+its latest. The netlist of ``make equiv``, which keeps the units, gives the
+same sequencer path at -490.2 ps unbuffered, and layout meets it
+(``doc/layout.rst`` sections 1 and 2.3).
 
 Synthesis writes the same netlist for the same RTL at any thread count. Two
 runs of the RTL of release 1.0, one of them by ``make synth``, wrote

@@ -47,7 +47,7 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.55
 
-# Pins are kept 1 um apart and the core 10 um inside the die, so that the 837
+# Pins are kept 1 um apart and the core 10 um inside the die, so that the 840
 # port bits and their buffers have room. layout/pins.tcl keeps pins off the
 # edge segments that face a macro.
 export CORE_MARGIN          = 10
