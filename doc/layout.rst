@@ -20,7 +20,9 @@ the spatial filter's line store and the decimator arrays. The estimators, the co
 scale with the frame, so the reduced netlist is almost as large as the full
 one and is laid out whole. The table below gives the netlist of this RTL
 written by ``make equiv`` on 3 threads, which is the one laid out in
-section 2.
+section 2. The column headed This RTL gives the RTL before the sequencer's
+and the median unit's timing paths were restructured, and every run of this
+document must be made again on the present RTL.
 
 =================================== ================= =================
 Figure                              This RTL          Release 1.1

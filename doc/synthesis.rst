@@ -139,7 +139,9 @@ tree and port buffers that layout will add. The unbuffered slack is a timing
 of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many loads has no buffer tree and is sized for
 one load. Hold is not timed at this step. The table below gives the figures
-of the full build of this RTL, read from ``timing_summary.txt``. The layout
+of the full build of release 1.1, read from ``timing_summary.txt``. The full
+build of the present RTL meets the clock by +43.0 ps in its estimate and by
++87.6 ps unbuffered, with no failing endpoint (``make synth``). The layout
 and the equivalence check take the reduced netlist of ``make equiv``
 (``doc/layout.rst``), which keeps the units and has no summary of this kind.
 The flat reduced build of this RTL is given after the full build's paths.
@@ -176,9 +178,11 @@ at the write data of its line store (``u_emitter.user_r`` to the macros'
 ``wdata_in``, +285.8 ps), because each data bit of the store's write word
 drives the same pin of 64 register files and is left unbuffered.
 
-The table below gives the flat reduced build of this RTL (coarse prediction
-and compounding), read from ``timing_summary.txt`` of ``make
-synth-reduced``. On the RTL of release 1.0 the same target gave an estimated
+The table below gives the flat reduced build of the coarse prediction and
+compounding RTL before the sequencer's and the median unit's timing paths
+were restructured, read from ``timing_summary.txt`` of ``make
+synth-reduced``. Its four failing endpoints are the sequencer path that the
+restructure removed. On the RTL of release 1.0 the same target gave an estimated
 worst slack of +62 ps and an unbuffered worst slack of +139.8 ps.
 
 ================================== ========================
