@@ -768,10 +768,12 @@ Level offsets of both signs            ``cmp_phantom_*``, ``cmp_steady_*``  Bins
 1. The figures are measured on the model. The block's outputs on the same
    phantoms are compared with the model in ``cmp_phantom_*``, so they hold
    for the block only where those tests pass.
-2. One compounding test fails on this build and is listed in
-   ``dv/tests/known_issues.txt`` with its first differences:
-   ``cmp_scene_cut_k3``, where the vectors of one inner block differ from
-   the model's from the level step of ``scene_cut.hex`` on.
+2. Every compounding test passes on this build. The vector differences of
+   earlier builds near the last block row and column, and in
+   ``cmp_scene_cut_k3``, were the reference model's coarse SAD, which wrapped
+   where a compensated reference sample fell below zero. The coarse unit
+   tests ``coarse_edge_b8_k3_s50`` and ``coarse_edge_b16_k5_s51`` drive such
+   samples on near-black frame edges.
 3. A new scene that differs from the old one mostly in level is not declared
    a cut while compounding, because the confidence test sees the compensated
    SAD. ``cmp_scene_cut_k3`` checks this on ``scene_cut.hex`` and checks the
