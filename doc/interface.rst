@@ -166,8 +166,10 @@ o_apb_pslverr     out   1     Error, valid in the access phase
 ================= ===== ===== ==========================================
 
 PSLVERR is high in the access phase of a read or write of an unmapped address
-and of a write to a read-only register. A failed write changes nothing, and a
-failed read returns zero. Writes honour PSTRB byte by byte.
+and of a write to a read-only register. It is also high in the access phase of
+every transfer during which ``i_rst_n`` is low in the setup phase or in the
+access phase (section 3). A failed write changes nothing, and a failed read
+returns zero. Writes honour PSTRB byte by byte.
 
 2.6 Interrupt
 -------------
@@ -193,7 +195,11 @@ flight are lost without output. The memory must be reset with the block, as
 AXI4 requires, because responses to bursts issued before the reset are not
 expected afterwards.
 
-The block takes an APB access in the first cycle after reset ends. The stream
+PREADY stays high in reset, and no APB transfer completes with OKAY while
+``i_rst_n`` is low. A transfer is failed with PSLVERR (section 2.5) when
+``i_rst_n`` is low in either of its phases, the cycle in which it is first
+sampled low and the last cycle of reset included. The block takes an APB
+access whose setup phase is the first cycle after reset ends. The stream
 and memory ports stay idle until software has set ENABLE and a commit has
 been accepted (section 5).
 

@@ -244,10 +244,12 @@ module vtnr_regs
   // Read data and PSLVERR are captured in the setup phase so that PRDATA
   // leaves a flop, except for the statistics word, which the statistics unit
   // presents in the access phase.
+  // The error flag resets high, so a transfer whose setup phase fell in reset
+  // fails in its access phase instead of completing with stale decode.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rdata_r     <= '0;
-      slverr_r    <= 1'b0;
+      slverr_r    <= 1'b1;
       stats_sel_r <= 1'b0;
     end else if (setup) begin
       rdata_r     <= (mapped && !i_pwrite && !stats_reg) ? read_value : '0;
@@ -259,9 +261,11 @@ module vtnr_regs
   assign o_stats_rd = setup && stats_reg && !i_pwrite;
   assign o_stats_addr = word_addr[7:0];
 
+  // A transfer whose access phase meets reset completes with an error and no
+  // data, because the registers behind it take their reset values at that edge.
   assign o_pready = 1'b1;
-  assign o_pslverr = access && slverr_r;
-  assign o_prdata = !access ? '0 : stats_sel_r ? i_stats_rdata : rdata_r;
+  assign o_pslverr = access && (slverr_r || !i_rst_n);
+  assign o_prdata = (!access || !i_rst_n) ? '0 : stats_sel_r ? i_stats_rdata : rdata_r;
 
   // ===========================================================================
   // Write decode
@@ -414,6 +418,12 @@ module vtnr_regs
   ) && $stable(
       i_pstrb
   ))));
+  a_reset_access_fails :
+  assert property (@(posedge i_clk) access && !i_rst_n |-> o_pslverr && o_prdata == '0);
+  a_reset_setup_fails :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && $past(
+      !i_rst_n
+  ) |-> o_pslverr && !write_ok);
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(setup));
   a_commit_take_pending :
