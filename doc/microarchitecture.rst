@@ -165,6 +165,13 @@ register stages (sample, geometry, slot ends, overlaps, result). STRENGTH over
 A set that passes is copied with its geometry into the frame's context, so
 every unit reads the filter settings of its own frame.
 
+Read data and the error flag of an APB transfer are registered in the setup
+phase, so PRDATA and PSLVERR leave flip-flops. The error flag resets high,
+and ``i_rst_n`` also forces PSLVERR high and PRDATA to zero in the access
+phase, so a transfer with either phase in reset fails and writes nothing.
+This gives the two outputs a path from ``i_rst_n`` that is
+timed like the other paths from an input port to an output port.
+
 3.5 Steered-angle sequence
 --------------------------
 
