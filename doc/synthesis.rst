@@ -54,9 +54,11 @@ There are no false paths, multicycle paths or clock groups.
 ordinary input and has no recovery or removal check. Its net is unbuffered
 before placement, where its tree is built. The interface requires
 ``o_s_axis_tready`` and every valid output to be low in the cycle in which
-the reset is sampled low, so the reset also has paths straight to those
-output ports, which fall under the 20% feed-through budget. The AXI4 ready
-outputs and ``o_irq`` come from flip-flops and have no such path.
+the reset is sampled low, and an APB access phase in that cycle to end with
+``o_apb_pslverr`` high and ``o_apb_prdata`` zero. The reset therefore also
+has paths straight to those output ports, which fall under the 20%
+feed-through budget. The AXI4 ready outputs and ``o_irq`` come from
+flip-flops and have no such path.
 
 3 RAM Mapping
 =============
@@ -93,11 +95,9 @@ Liberty file.
 -------------
 
 The table below lists the arrays over 4,096 bits and the macros they map to
-in the full build, counted in the netlist of ``make synth`` of release 1.1.
-The coarse estimator's two arrays have since moved into its load stage, as
-the paths give them, and its new row store of 512 entries of 8 bits is built
-from flip-flops. ``make synth`` has not been run on the RTL of the coarse
-prediction and of compounding.
+in the full build, counted in the netlist of ``make synth``. The coarse
+estimator's row store of 512 entries of 8 bits holds 4,096 bits and is built
+from flip-flops.
 
 ================================================== ==================== =======
 Instance                                           Macro                Macros
@@ -139,44 +139,50 @@ tree and port buffers that layout will add. The unbuffered slack is a timing
 of the netlist as written, with an ideal clock and wires estimated from
 fan-out, so a net that drives many loads has no buffer tree and is sized for
 one load. Hold is not timed at this step. The table below gives the figures
-of the full build of release 1.1, read from ``timing_summary.txt``. The full
-build of the present RTL meets the clock by +43.0 ps in its estimate and by
-+87.6 ps unbuffered, with no failing endpoint (``make synth``). The layout
+of the full build of this RTL, read from ``timing_summary.txt`` of ``make
+synth``. The same target gave +7 ps in its estimate and +46.2 ps unbuffered
+on the RTL of release 1.1, and +43.0 ps and +87.6 ps on this RTL before the
+reset was gated into the APB outputs. The layout
 and the equivalence check take the reduced netlist of ``make equiv``
 (``doc/layout.rst``), which keeps the units and has no summary of this kind.
-The flat reduced build of this RTL is given after the full build's paths.
+The flat reduced build of an earlier RTL is given after the full build's
+paths.
 
 ================================== ==================
 Figure                             ``make synth``
 ================================== ==================
-Cells                              836,977
-Flip-flops                         179,769
+Cells                              939,568
+Flip-flops                         199,948
 Macros                             478
-Total area                         369,472 um2
+Total area                         384,193 um2
 Macro area                         248,436 um2
-Flip-flop area                     52,424 um2
-Other logic area                   68,612 um2
-Estimated worst slack              +7 ps
-Unbuffered worst slack             +46.2 ps
+Flip-flop area                     58,308 um2
+Other logic area                   77,448 um2
+Estimated worst slack              +8 ps
+Unbuffered worst slack             +146.0 ps
 Unbuffered total negative slack    0 ps
 Unbuffered failing endpoints       0
 Unbuffered failures at macro pins  0
 Threads                            3
-Wall time                          376 s
+Wall time                          183 s
 ================================== ==================
 
-The estimate names the reset's path to ``o_m_axis_tvalid`` as its latest
-(+6.5 ps), followed by the reset's paths to ``o_m_axi_arvalid`` (+17.3 ps)
-and ``o_m_axi_awvalid`` (+20.2 ps). Its path to ``o_s_axis_tready`` has
-+124.1 ps. Among paths between registers the estimate names the composer
-refinement's SAD array input (``u_composer.u_refine.p2_fx_r`` to
-``u_sad_array.pair_s1_r``, +138.9 ps) as the latest. The worst unbuffered
-path runs from ``i_m_axi_rvalid`` to the read pool's allow flag
-(``u_dma.u_rd.u_pool.allow_r[3]``, +46.2 ps) and crosses nets of 259, 28,
-27, 38 and 35 loads. The worst unbuffered path into the spatial filter ends
-at the write data of its line store (``u_emitter.user_r`` to the macros'
-``wdata_in``, +285.8 ps), because each data bit of the store's write word
-drives the same pin of 64 register files and is left unbuffered.
+The estimate names the reset's path to ``o_apb_pslverr`` as its latest
+(+8.4 ps), followed by the reset's paths to ``o_m_axis_tvalid`` (+13.7 ps),
+``o_s_axis_tready`` (+21.5 ps) and ``o_apb_prdata[3]`` (+42.9 ps). Among
+paths between registers the estimate names the composer refinement's SAD
+array input (``u_composer.u_refine.p2_fy_r`` to ``u_sad_array.pair_s1_r``,
++107.2 ps) as the latest, followed by the fine search's candidate offset
+(``u_fine.u_load.search_r`` to ``u_fine.u_search.cand_ox_r``, +112.0 ps).
+The worst unbuffered path runs from ``i_m_axi_rvalid`` to the read pool's
+allow flag (``u_dma.u_rd.u_pool.allow_r[0]``, +146.0 ps) and crosses nets
+of 262, 45 and 30 loads. The unbuffered reports list only failing paths and
+the worst one, so the reset's paths to the APB outputs are known to have at
+least +146.0 ps unbuffered, and no closer figure is reported. The worst
+unbuffered path into the spatial filter ends at the write data of its line
+store (``u_emitter.user_r`` to the macros' ``wdata_in``, +329.8 ps),
+because each data bit of the store's write word drives the same pin of 64
+register files and is left unbuffered.
 
 The table below gives the flat reduced build of the coarse prediction and
 compounding RTL before the sequencer's and the median unit's timing paths
@@ -310,16 +316,19 @@ unbuffered results of one run do not bound those of another.
   next RTL. The six full runs before release 1.0 gave +161.2 ps, -180.6 ps
   (read pool), -34.1 ps (decimator FIFO count), -142.4 ps (read pool),
   +71.1 ps (field band) and +177.4 ps, each failure on high-fanout nets that
-  the estimate buffers. The two full runs of the integrated RTL before this
-  one gave -1771.0 ps (spatial filter store address) and +11.0 ps (coarse
-  cost surface).
-* The worst unbuffered path of this RTL crosses nets of 259, 28, 27, 38 and
-  35 loads from ``i_m_axi_rvalid`` to the read pool's allow flag (+46.2 ps).
-* The reset reaches the valid outputs and ``o_s_axis_tready`` through
-  output gates, as the specification requires them low in the cycle in
-  which the reset is sampled. The estimate names the path from ``i_rst_n``
-  to ``o_m_axis_tvalid`` as its latest (+6.5 ps). After the port buffer it
-  passes a reset inverter of 15 loads and four gates of the spatial filter's
+  the estimate buffers. The full runs of the integrated RTL before this one
+  gave -1771.0 ps (spatial filter store address), +11.0 ps (coarse cost
+  surface), +46.2 ps (release 1.1), -387.3 ps (sequencer) and +87.6 ps.
+* The worst unbuffered path of this RTL crosses nets of 262, 45 and 30
+  loads from ``i_m_axi_rvalid`` to the read pool's allow flag (+146.0 ps).
+* The reset reaches the valid outputs, ``o_s_axis_tready``,
+  ``o_apb_pslverr`` and ``o_apb_prdata`` through output gates, as the
+  specification requires their reset values in the cycle in which the reset
+  is sampled. The estimate names the path from ``i_rst_n`` to
+  ``o_apb_pslverr`` as its latest (+8.4 ps). After the port buffer it passes
+  four inverters of the reset tree, the last of 81 loads, and the gate that
+  forms PSLVERR. Its path to ``o_m_axis_tvalid`` (+13.7 ps) shares three
+  of them, then a fourth of 111 loads and a gate of the spatial filter's
   output select. Layout meets the paths to ``o_s_axis_tready`` and
   ``o_m_axis_tvalid`` with +66.1 ps and +68.7 ps at WC
   (``doc/layout.rst`` section 2.3).
