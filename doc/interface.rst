@@ -169,7 +169,8 @@ PSLVERR is high in the access phase of a read or write of an unmapped address
 and of a write to a read-only register. It is also high in the access phase of
 every transfer during which ``i_rst_n`` is low in the setup phase or in the
 access phase (section 3). A failed write changes nothing, and a failed read
-returns zero. Writes honour PSTRB byte by byte.
+returns zero. Writes honour PSTRB byte by byte. Read data holds the register
+state of the setup phase.
 
 2.6 Interrupt
 -------------
@@ -242,9 +243,9 @@ Offset  Name             Access Description
 
 The table below gives every field, its reset value and its access.
 
-============ ======= ============== ===== ====== ================================
+============ ======= ============== ===== ====== ==================================
 Register     Bits    Field          Reset Access Meaning
-============ ======= ============== ===== ====== ================================
+============ ======= ============== ===== ====== ==================================
 VERSION      7:0     PATCH          0     RO     Patch level, 0
 VERSION      15:8    MINOR          1     RO     Minor release, 1 for 1.1
 VERSION      31:16   MAJOR          1     RO     Major release, 1 for 1.1
@@ -266,7 +267,7 @@ STATE        2       FLUSH          0     RO     Flush request pending
 STATE        31:16   FRAME_COUNT    0     RO     Frames started since reset
 READ_ERR     15:0    FRAME          0     RO     Frame number charged
 READ_ERR     17:16   REF            0     RO     Reference index (0 is t-1)
-READ_ERR     19:18   RESP           0     RO     Response (2 SLVERR, 3 DECERR)
+READ_ERR     19:18   RESP           0     RO     Response of first failing beat
 READ_ERR     22:20   SLOT           0     RO     Slot read
 WRITE_ERR    15:0    FRAME          0     RO     Frame number written
 WRITE_ERR    19:18   RESP           0     RO     Response
@@ -288,13 +289,17 @@ SPATIAL_EDGE 15:0    THRESHOLD      32    RW     Contrast threshold, sample unit
 SPATIAL_EDGE 23:16   GAIN           64    RW     Edge gain, 4 fraction bits
 SLOTn_LO     31:12   BASE_LO        0     RW     Base address bits 31:12
 SLOTn_HI     7:0     BASE_HI        0     RW     Base address bits 39:32
-============ ======= ============== ===== ====== ================================
+============ ======= ============== ===== ====== ==================================
 
 A slot base is 4 KB aligned because address bits 11:0 are not implemented.
 Writing 1 to COMMIT or FLUSH sets the request, and writing 0 has no effect. A
 read of CTRL returns the pending requests in bits 1 and 2. Writing 1 to a
 STATUS bit clears it. If an event sets a STATUS bit in the same cycle as a
-write clears it, the bit stays set.
+write clears it, the bit stays set. A STATUS bit and its record are set at
+most 64 cycles after the event that causes it: the last pixel of the frame
+sent (FRAME_DONE, and at the latest SCENE_CUT, LENGTH_ERR and STATS_READY of
+that frame), the last beat of a failed read burst, a failed write response,
+or the start-of-frame steps (CONFIG_ERR, ANGLE_ERR).
 
 4.3 Live and committed sets
 ---------------------------
@@ -337,7 +342,8 @@ and discards every beat that arrives between frames without TUSER. This lets
 the block start while the source is in mid-frame. While ENABLE is low, or
 neither COMMIT nor ACTIVE is set, TREADY stays low between frames. Clearing
 ENABLE stops the block at the next start of frame, and frames already started
-are completed.
+are completed. A write that clears ENABLE stops acceptance between frames
+within two cycles of its access phase.
 
 A beat with TUSER that arrives while a frame is being received, before its
 last pixel (the third case of section 9.1), is accepted when it arrives,
@@ -347,8 +353,10 @@ block holds the beat with TREADY low, fills the rest of the current frame, and
 then takes steps 1 to 6 for the held beat as for a start of frame presented
 between frames. The held beat therefore waits for ENABLE, a committed set and
 its slot, and its frame takes the set committed when these steps are taken. A
-beat with TUSER that arrives past the width of a complete line is a dropped
-pixel (section 9.1) and starts no frame.
+commit or flush written while a cut frame is filled may be taken by the held
+beat's steps or by the next start of frame. A beat with TUSER that arrives
+past the width of a complete line is a dropped pixel (section 9.1) and starts
+no frame.
 
 5.2 Commit check
 ----------------
@@ -427,10 +435,10 @@ A write burst that fails marks its slot failed from the block row that the
 burst belongs to. The frame keeps its position in the history list, so
 reference k always names the same frame. Every later read of that slot's
 frame at or below the failed block row, and of its decimated lines and field
-entries for those rows, is treated as a failed read (section 9.2). A field
-burst that starts in the half beat shared with the previous block row
-belongs to that previous row, because a failed burst leaves the whole beat
-undefined. A failed slot is cleared when the slot is written by a new frame.
+entries for those rows, is treated as a failed read (section 9.2), without
+setting READ_ERR or its record. A field burst that starts in the half beat
+shared with the previous block row belongs to that previous row, because a
+failed burst leaves the whole beat undefined. A failed slot is cleared when the slot is written by a new frame.
 
 A read of a row waits only for the writes of its own region up to that row
 (section 9.3), so a write of another region to the same or an earlier row
@@ -539,8 +547,7 @@ Bytes    Content
 ======== ====================================================
 
 Vector components are signed 8-bit quarter pixels. The valid flag of index k
-is set when reference k+1 was present for the frame (section 6.2) and its
-data for the block was not from a failed read.
+is set when reference k+1 is available for the block (section 8.4).
 
 8 Processing
 ============
@@ -593,10 +600,10 @@ B     Columns xd                 Rows yd          N
 In both cases j is in 0..3. At B = 8 the support holds the block's own two
 decimated rows and the two rows above it, and the block's two decimated
 columns with three more on each side. The reference is the decimated copy of
-frame t-1, and the reference sample of candidate (cx, cy) at support sample
-(xd, yd) is taken at ``(xd + cx, yd + cy)`` and clamped into the decimated
-frame as well. With C = ceil(R / 4), every decimated displacement (cx, cy) in
-``[-C, C]^2`` is evaluated with the cost
+frame t-1. For a support sample at (xd, yd), its position after clamping, the
+reference sample of candidate (cx, cy) is taken at ``(xd + cx, yd + cy)`` and
+clamped into the decimated frame as well. With C = ceil(R / 4), every
+decimated displacement (cx, cy) in ``[-C, C]^2`` is evaluated with the cost
 
 ``SAD_d + Pen x (|cx - px| + |cy - py|)``, with
 ``Pen = PENALTY x 2^(D - 8) x N / 16``,
@@ -689,9 +696,10 @@ the block's B x B edge-replicated pixels. The deviation sum is
 8.4 Confidence and scene cut
 ----------------------------
 
-A reference k is available for a block of frame t when k <= the frame's
-reference count, and its data for the block did not come from a failed read
-(section 9.2). An available reference is excluded by the SAD test when
+Reference k is available for a block of frame t when k is at most the
+frame's reference count and no block of the frame up to this one, in block
+order, used data of a failed read for it (section 9.2). An available
+reference is excluded by the SAD test when
 ``16 x SAD_(k-1) > EXCL_MULT x DEV``. It is also excluded, for k = 2 to 4,
 when frame t-1 was declared a scene cut. A reference is kept when it is
 available and not excluded.
@@ -743,12 +751,13 @@ Each frame fills one bank of statistics. The bank of the last finished frame
 is readable in the STATS window while the next frame fills the other. The
 banks swap, and STATS_READY is set, once every block of a frame has been
 counted. For frame t the swap comes after the last pixel of frame t has been
-accepted and before the first pixel of frame t+1 is sent, and there is exactly
-one swap per frame. From that swap until the next one the window holds frame
-t, whose number is in word 69. Before the first swap after reset every word
-reads zero. A read is never split across a swap, so every word of the window
-belongs to one frame. The table below gives the window, one 32-bit word per
-entry.
+accepted, before the first pixel of frame t+1 is sent and at most 64 cycles
+after the last pixel of frame t is sent, so it does not wait for frame t+1.
+There is exactly one swap per frame. From that swap until the next one the
+window holds frame t, whose number is in word 69. Before the first swap after
+reset every word reads zero. A read is never split across a swap, so every
+word of the window belongs to one frame. The table below gives the window,
+one 32-bit word per entry.
 
 ========= ========================================================
 Word      Content
@@ -763,13 +772,11 @@ Word      Content
 72 to 255 Zero
 ========= ========================================================
 
-A block with reference 1 available and SAD_0 computed falls in bin
-``min(63, (SAD_0 >> log2(B^2)) >> (D - 8))``, D being the depth in bits. An
-exclusion count is the number of blocks in which the reference was available
-and not kept. A reference excluded by a failed read is not available
-(section 8.4), so that block is not counted for it. The mean is the sum of v1
-over the counted blocks divided by their number, rounded toward zero, or zero
-when no block counted.
+A block in which reference 1 is available (section 8.4) and SAD_0 computed
+falls in bin ``min(63, (SAD_0 >> log2(B^2)) >> (D - 8))``, D being the depth
+in bits. An exclusion count is the number of blocks in which the reference
+was available and not kept. The mean is the sum of v1 over the counted blocks
+divided by their number, rounded toward zero, or zero when no block counted.
 
 8.8 Spatial filter
 ------------------
@@ -936,11 +943,12 @@ is the second case of the table only if the line is already complete.
 A read burst that fails sets READ_ERR and records in it the frame and the
 reference index the burst was read for, the slot read and the response. The
 record is carried with the burst, so it holds even when the error arrives
-after the frame has left the block. Its data is consumed as usual and marked
-failed. For a reference k of frame t, the first block of frame t, in block
-order, whose warp source or search window contains a sample of a failed burst
-excludes reference k, and so does every later block of the frame. Which burst
-fails is decided by address, so the outcome does not depend on DRAM timing.
+after the frame has left the block. RESP is the response of the burst's first
+failing beat. The burst's data is consumed as usual and marked failed. A block
+uses data of a failed read for reference k (section 8.4) when its warp source
+or a search window charged to index k-1 contains a sample of a failed burst.
+Which burst fails is decided by address, so the outcome does not depend on
+DRAM timing.
 
 The warp source of a block is every sample with a non-zero weight (section
 8.5) that lies inside the frame, for every block pixel that lies inside the
