@@ -46,8 +46,8 @@ typedef struct {
 // that bounds it.
 localparam int FAULT_SLACK = 8;
 
-// The specification gives no delay from a failed beat or response to the
-// record registers, so a record may trail its burst by this many cycles.
+// A record may trail its burst by this many cycles. This is tighter than the
+// 64-cycle bound of the specification and is listed as a testbench limit.
 int unsigned       fault_record_slack = 16;
 
 fault_range_t      fault_ranges     [$];
@@ -891,8 +891,9 @@ endfunction
 // after its last beat, so the record may name any burst that no later burst
 // surely overtook. A burst overtakes another when its first failing beat
 // comes after the other's last beat plus the slack and its own last beat
-// plus the slack has passed. Between the failing responses of one read burst
-// the specification does not choose, so either may stand in RESP.
+// plus the slack has passed. Either failing response of one read burst is
+// accepted in RESP, which is looser than the first failing beat's response
+// that the specification gives.
 function automatic void fault_record_exact(bit is_write, fault_record_t record, string when);
   string           name = is_write ? "WRITE_ERR" : "READ_ERR";
   longint unsigned at = record.cycle;
