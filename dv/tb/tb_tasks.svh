@@ -234,7 +234,7 @@ task automatic finish_run();
     if (perf_inflight_only) perf.report_inflight(perf_label, failures);
     else perf.report(perf_label, perf_judge, failures);
     if (test_name == "throughput") report_unit_waits(perf_label);
-    repeat (failures) vtnr_tb_log::error("performance target missed, see the RESULT lines");
+    repeat (failures) vtnr_tb_log::target_missed("performance, see the RESULT lines");
   end
 
   vtnr_tb_log::info($sformatf(
@@ -255,7 +255,8 @@ task automatic finish_run();
     $display("TEST PASSED");
     $finish;
   end else begin
-    $display("TEST FAILED %0d errors", vtnr_tb_log::errors);
+    $display("TEST FAILED %0d errors, %0d missed targets", vtnr_tb_log::errors,
+             vtnr_tb_log::missed);
     $fatal(1, "test failed");
   end
 endtask

@@ -1431,7 +1431,7 @@ task automatic test_speckle(string path, string label, bit moving);
         "RESULT %s %.3f limit 1.6 %s (block %0d, smallest ratio of the three regions, frames 4 to %0d)",
         label, worst, vtnr_tb_log::verdict(1'b1, worst >= 1.6), pass == 0 ? 16 : 8, frames - 1);
     if (worst < 1.6)
-      vtnr_tb_log::error(
+      vtnr_tb_log::target_missed(
           $sformatf("%s: speckle reduction %.3f at block %0d below 1.6", label, worst,
                     pass == 0 ? 16 : 8));
   end

@@ -256,7 +256,7 @@ task automatic test_motion_accuracy_zoom();
   $display("RESULT motion_accuracy_zoom_penalty0 block %0d %.1f%% of %0d textured blocks within a quarter pixel, model at PENALTY 0 REPORTED",
            block, 100.0 * plain_hits / (plain_blocks > 0 ? plain_blocks : 1), plain_blocks);
   if (blocks == 0 || share < 95.0)
-    vtnr_tb_log::error($sformatf("motion accuracy on %s %.1f%% at block %0d below 95%%", path,
+    vtnr_tb_log::target_missed($sformatf("motion accuracy on %s %.1f%% at block %0d below 95%%", path,
                                  share, block));
 endtask
 
@@ -266,7 +266,7 @@ function automatic void report_accuracy();
 
   if (accuracy_blocks == 0) begin
     $display("RESULT motion_accuracy block %0d no textured block measured FAIL", cfg.block());
-    vtnr_tb_log::error("motion accuracy: no textured block was measured");
+    vtnr_tb_log::target_missed("motion accuracy: no textured block was measured");
     return;
   end
   share = 100.0 * accuracy_hits / accuracy_blocks;
@@ -283,8 +283,8 @@ function automatic void report_accuracy();
                     accuracy_blocks
                     ));
   if (!ok)
-    vtnr_tb_log::error($sformatf(
-                       "motion accuracy %.1f%% at block %0d below 95%%", share, cfg.block()));
+    vtnr_tb_log::target_missed($sformatf(
+                               "motion accuracy %.1f%% at block %0d below 95%%", share, cfg.block()));
 endfunction
 
 // ===========================================================================

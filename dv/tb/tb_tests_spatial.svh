@@ -435,12 +435,12 @@ task automatic test_spatial_boundary();
            width, height, block16 ? 16 : 8, frames, input_lost, delay_max - delay_min, delay_min,
            delay_max, vtnr_tb_log::verdict(1'b1, ok)));
   if (input_lost != 0 || delay_max != delay_min)
-    vtnr_tb_log::error($sformatf(
-                       {
-                         "config %s: equal-width frame boundaries cost %0d cycles at the input ",
-                         "and %0d at the output"
-                       },
-                       second.describe(), input_lost, delay_max - delay_min));
+    vtnr_tb_log::target_missed($sformatf(
+                               {
+                                 "config %s: equal-width frame boundaries cost %0d cycles at ",
+                                 "the input and %0d at the output"
+                               },
+                               second.describe(), input_lost, delay_max - delay_min));
 endtask
 
 // ===========================================================================
@@ -591,8 +591,8 @@ task automatic test_spatial_speckle();
              worst, vtnr_tb_log::verdict(1'b1, worst >= 1.3), sets[s].block(),
              sets[s].sp_strength, sets[s].sp_threshold, sets[s].sp_gain, frames - 1));
     if (worst < 1.3)
-      vtnr_tb_log::error($sformatf("spatial speckle reduction %.3f at block %0d below 1.3", worst,
-                                   sets[s].block()));
+      vtnr_tb_log::target_missed($sformatf("spatial speckle reduction %.3f at block %0d below 1.3",
+                                           worst, sets[s].block()));
   end
 endtask
 
@@ -710,9 +710,12 @@ task automatic test_spatial_edge();
              (s == 0) ? "limit 1.0" : (s == 1) ? "more than 1.0 expected" : "reported",
              vtnr_tb_log::verdict(s < 2, ok), sets[s].sp_strength, sets[s].sp_threshold,
              sets[s].sp_gain, path));
-    if (!ok)
-      vtnr_tb_log::error($sformatf("edge width %.2f into the filter and %.2f out at gain %0d",
-                                   width_in, width_out, sets[s].sp_gain));
+    if (!ok && s < 2)
+      vtnr_tb_log::target_missed($sformatf(
+                                 "edge width %.2f into the filter and %.2f out at gain %0d",
+                                 width_in, width_out, sets[s].sp_gain));
+    else if (!ok)
+      vtnr_tb_log::error($sformatf("edge width not measured at gain %0d", sets[s].sp_gain));
   end
 endtask
 

@@ -309,6 +309,7 @@ module tb_top;
     sink                     = new(m_if, scoreboard, perf);
     monitor                  = new(s_if, apb_if, model, scoreboard, perf);
     apb.idle();
+    void'($value$plusargs("plant_mismatch=%d", scoreboard.plant_frame));
 
     fork
       source.run();

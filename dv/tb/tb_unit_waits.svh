@@ -168,7 +168,7 @@ function automatic void report_unit_waits(string label);
   end
   if (cycles == 0) begin
     $display("RESULT unit_wait %s no cycle counted FAIL", label);
-    vtnr_tb_log::error("unit waits: no cycle was counted");
+    vtnr_tb_log::target_missed("unit waits: no cycle was counted");
     return;
   end
   for (int u = 0; u < UNIT_COUNT; u++) begin

@@ -26,6 +26,9 @@ class vtnr_scoreboard;
   shortint unsigned       identity_pix   [];
   int unsigned            identity_margin      = 0;  // border pixels left out
 
+  // deliberate test error, one expected pixel changed in this frame
+  int                     plant_frame          = -1;
+
   function void reset();
     expected.delete();
     dram_pending.delete();
@@ -99,6 +102,8 @@ class vtnr_scoreboard;
       shortint unsigned want = (i < frame.out_pix.size()) ? frame.out_pix[i] : 16'h0;
       bit               want_user = (i == 0);
       bit               want_last = (x == width - 1);
+
+      if (i == 0 && int'(frame.frame_num) == plant_frame) want ^= 16'h1;
 
       if (beat.data !== want || beat.user !== want_user || beat.last !== want_last) begin
         if (wrong == 0)

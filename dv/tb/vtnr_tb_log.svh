@@ -7,6 +7,7 @@ class vtnr_tb_log;
   static string       test_name  = "";
   static int unsigned seed       = 0;
   static int unsigned errors     = 0;
+  static int unsigned missed     = 0;
   static int unsigned max_print  = 40;
   static int unsigned max_errors = 1000;
   static bit          verbose    = 1'b0;
@@ -20,6 +21,13 @@ class vtnr_tb_log;
       $display("TEST FAILED %0d errors, stopped at %0t", errors, $time);
       $fatal(1, "error limit reached");
     end
+  endfunction
+
+  // A target judged on a RESULT line counts as an error and as a missed
+  // target, so the closing line can tell it from every other error.
+  static function void target_missed(string msg);
+    missed++;
+    error({"target missed: ", msg});
   endfunction
 
   static function void info(string msg);
