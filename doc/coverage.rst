@@ -64,13 +64,14 @@ annotated/            Sources annotated by the tool, missed points marked
 data/, logs/          Data file and log of each test, in ``$(BUILD)/sim``
 ===================== =========================================================
 
-The run fails when a bench does not build, when a test outside
-``dv/tests/known_issues.txt`` fails or leaves no data file, when the merge or
-a report cannot be made, when a report holds a line that is neither a
-heading, a name, a figure nor a tool note, when a total is missing, when the
-line or branch total is below 90%, and when a covergroup bin has no hit. A
-failing test stops on ``$fatal`` before its data file is written, so a failing
-known-issue test is listed as not counted.
+The run fails when a bench does not build, when a test fails or leaves no
+data file, when the merge or a report cannot be made, when a report holds a
+line that is neither a heading, a name, a figure nor a tool note, when a
+total is missing, when the line or branch total is below 90%, and when a
+covergroup bin has no hit. A failing test of ``dv/tests/known_issues.txt`` is
+excused only by the rule of ``doc/verification_plan.rst`` section 1, which the
+test runner applies too. A failing test stops on ``$fatal`` before its data
+file is written, so an excused known-issue test is listed as not counted.
 
 3 Exclusions
 ============

@@ -27,9 +27,35 @@ reference written from the unit contracts in ``doc/microarchitecture.rst``.
 Every test is self-checking, runs on a fixed seed and ends with one line
 ``TEST PASSED`` or ``TEST FAILED``. Tests are listed in ``dv/tests/*.list``
 and run by ``make test``, which closes with a line ``N passed, N failed``.
-A test that fails on the present design stays in its list and is named, with
-its reason, in ``dv/tests/known_issues.txt``, which keeps it from failing
-the run.
+
+A test that fails on the present design stays in its list and is named in
+``dv/tests/known_issues.txt``, one line each, with the key of the ``RESULT``
+line it fails on and the reason. The top-level testbench counts a missed
+target (a ``RESULT`` line that says ``FAIL``) apart from every other error,
+and a run that reaches its end closes with ``TEST FAILED <errors> errors,
+<missed> missed targets``. The runner excuses the failure of a listed test
+only when all of the following hold:
+
+* the run ended on that closing line, with no simulator error before it, so
+  a hang, a stop at the error limit, an assertion, a time-out or a crash is
+  never excused,
+* the ``RESULT`` line of the named key says ``FAIL`` and no other ``RESULT``
+  line does,
+* every error counted is a missed target, one for each failed ``RESULT``
+  line.
+
+Any other failure of a listed test fails the run as for any test. A listed
+test that passes is reported so that its line can be removed, and a line of
+the file that cannot be read or names a test in no list fails the run.
+``make coverage`` judges the listed tests by the same rule.
+
+``dv/tests/planted.lst`` holds deliberate test errors. Each line repeats a
+listed test with a testbench plusarg that plants an error, and ``make test``
+fails unless that run fails, reaches its closing line and is refused.
+``top_motion_accuracy_b8_planted`` changes the expected value of the first
+pixel of frame 1 (``+plant_mismatch=1``) in the configuration of
+``top_motion_accuracy_b8``, so one output mismatch stands beside the accuracy
+figure that the entry names. The design is not changed.
 
 2 Testbenches
 =============
@@ -558,7 +584,8 @@ reason in ``dv/coverage/unhit_bins.txt``. A listed bin is reported and does
 not fail the run, a listed bin that is hit is reported so that its line can
 be removed, and a line that names no bin fails the run. The file lists no
 bin at present. A missed goal fails its test, and so fails ``make test`` and
-``make coverage``, unless the test is named in ``dv/tests/known_issues.txt``.
+``make coverage``. It is not a failed ``RESULT`` line, so no known-issue
+entry excuses it (section 1).
 Line and branch coverage are measured by the same target.
 
 7 Known Issues

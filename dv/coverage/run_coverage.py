@@ -6,10 +6,11 @@
 its own data file (or takes the file that the test run left for the same
 command and binary), merges the files and reads the coverage tool's own totals.
 
-Fails on a bench that does not build, a test outside dv/tests/known_issues.txt
-that fails or leaves no data file, a merge or report that cannot be made, a
-total that is missing or cannot be read, line or branch coverage below 90%,
-and a covergroup bin with no hit.
+Fails on a bench that does not build, a test that fails or leaves no data
+file, a merge or report that cannot be made, a total that is missing or cannot
+be read, line or branch coverage below 90%, and a covergroup bin with no hit.
+A test of dv/tests/known_issues.txt that fails is excused by the same rule as
+in the test runner.
 """
 
 import argparse
@@ -150,11 +151,11 @@ def main():
     sys.stdout.reconfigure(line_buffering=True)
 
     start = time.time()
+    known = run_tests.read_known()
     tests = run_tests.read_lists(args.filter, sorted(run_tests.LIST_DIR.glob("*.list")),
                                  args.plusarg)
     if not tests:
         sys.exit("no test selected")
-    known = run_tests.read_known()
     build_dir = ROOT / args.build_dir
     bench_dir = ROOT / args.bench_dir
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -165,13 +166,19 @@ def main():
 
     # test outcomes
     for name, passed, code, seconds, data in outcomes:
+        why = None
+        if not passed and name in known:
+            why = run_tests.excuse(bench_dir / "logs" / f"{name}.log", code, known[name].result)
         if passed and data:
-            state = "PASS"
+            state = "PASS, LISTED AS A KNOWN ISSUE" if name in known else "PASS"
         elif passed:
             state = "PASS, NO DATA FILE"
             problems.append(f"{name} wrote no coverage data")
-        elif name in known:
+        elif name in known and why is None:
             state = "KNOWN FAIL" if data else "KNOWN FAIL, NOT COUNTED"
+        elif name in known:
+            state = "FAIL, NOT EXCUSED"
+            problems.append(f"{name} failed, not excused by its known issue: {why}")
         elif code != "build":
             state = f"FAIL (exit {code})"
             problems.append(f"{name} failed")

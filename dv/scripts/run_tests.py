@@ -6,9 +6,13 @@
 runs each listed test, and prints one line per test and a closing count.
 
 A list line reads: <name> <file list> <top module> [plusargs...]
-Tests named in dv/tests/known_issues.txt run and are reported, but their
-failure does not fail the run. A known-issue test that passes is reported
-so that its entry can be removed.
+Tests named in dv/tests/known_issues.txt run and are reported. The failure of
+such a test does not fail the run when its log shows the one failed result
+that its entry names and nothing else (excuse() below). A known-issue test
+that passes is reported so that its entry can be removed.
+
+The runs of dv/tests/planted.lst repeat a known-issue test with a deliberate
+testbench error. Each must fail and must be refused by the entry of that test.
 
 With --four-state CMD the tests of dv/tests/four_state.lst run as well, in a
 four-state simulator: CMD is the simulator's command, and a +random_start
@@ -22,6 +26,7 @@ run on a second build of their bench without it, which runs faster.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import json
@@ -36,6 +41,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 LIST_DIR = ROOT / "dv" / "tests"
 KNOWN = LIST_DIR / "known_issues.txt"
+PLANTED = LIST_DIR / "planted.lst"
 SECONDS = ROOT / "dv" / "scripts" / "test_seconds.tsv"
 
 VERILATOR_FLAGS = [
@@ -66,15 +72,111 @@ def read_lists(pattern, paths, extra_plusargs=()):
     return tests
 
 
+# =============================================================================
+# Known issues
+# =============================================================================
+
+KNOWN_LINE = re.compile(r"^(\w+)\s+([a-z][a-z0-9_]*)\s+(\S.*)$")
+CLOSING = re.compile(r"^TEST FAILED (\d+) errors, (\d+) missed targets\s*$", re.M)
+VERDICT = re.compile(r"^TEST (PASSED|FAILED)", re.M)
+RESULT_FAILED = re.compile(r"^RESULT (\S+) .*\bFAIL\b", re.M)
+MISSED_LINE = re.compile(r"^ERROR \S+ test=\S* seed=\d+: target missed: ")
+SUPPRESSED_LINE = "ERROR further messages suppressed"
+SIMULATOR_ERROR = re.compile(r"^(\[[^\]]*\]\s*)?%?(Error|Fatal|ERROR|FATAL)\b")
+
+Known = collections.namedtuple("Known", "result reason")
+Summary = collections.namedtuple("Summary", "ended errors missed failed stray")
+
+
+def every_test_name():
+    paths = [*LIST_DIR.glob("*.list"), LIST_DIR / "four_state.lst"]
+    return {test[0] for test in read_lists("", paths)}
+
+
 def read_known():
+    """Entries of known_issues.txt by test: the RESULT key excused and the reason."""
+    if not KNOWN.exists():
+        sys.exit(f"{KNOWN.name} is missing")
+    names = every_test_name()
     known = {}
-    if KNOWN.exists():
-        for line in KNOWN.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    for number, line in enumerate(KNOWN.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = KNOWN_LINE.match(line)
+        if not match:
+            sys.exit(f"{KNOWN.name}:{number}: expected <test> <result key> <reason>")
+        name, result, reason = match.groups()
+        if name not in names:
+            sys.exit(f"{KNOWN.name}:{number}: {name} is in no test list")
+        if name in known:
+            sys.exit(f"{KNOWN.name}:{number}: {name} is listed twice")
+        known[name] = Known(result, reason)
     return known
+
+
+# The closing line is printed only at the normal end of a top-level run, so a
+# hang, a stop at the error limit or an assertion leaves it out.
+def read_summary(text):
+    closing = CLOSING.search(text)
+    failed = RESULT_FAILED.findall(text)
+    if not closing or len(VERDICT.findall(text)) != 1:
+        return Summary(False, 0, 0, failed, [])
+    stray = [number for number, line in enumerate(text[:closing.start()].splitlines(), 1)
+             if SIMULATOR_ERROR.match(line) and not MISSED_LINE.match(line)
+             and line != SUPPRESSED_LINE]
+    return Summary(True, int(closing.group(1)), int(closing.group(2)), failed, stray)
+
+
+def excuse(log, code, result):
+    """None when the log of a failed run shows that RESULT result failed and
+    nothing else did, otherwise the reason the failure is not excused."""
+    if code == "timeout":
+        return "timed out"
+    if not isinstance(code, int) or code <= 0:
+        return f"exit {code}"
+    if not log.exists():
+        return "no log"
+    summary = read_summary(log.read_text(errors="replace"))
+    if not summary.ended:
+        return "no closing summary, the run stopped early"
+    if summary.stray:
+        return f"an error other than a missed target on line {summary.stray[0]} of the log"
+    others = sorted({key for key in summary.failed if key != result})
+    if others:
+        return f"RESULT {' '.join(others)} failed"
+    if result not in summary.failed:
+        return f"no failed RESULT {result} line"
+    if summary.errors != summary.missed:
+        return f"{summary.errors - summary.missed} errors besides missed targets"
+    if summary.missed != len(summary.failed):
+        return f"{summary.missed} missed targets for {len(summary.failed)} failed RESULT lines"
+    return None
+
+
+def read_planted(pattern, tests, known):
+    """Runs of dv/tests/planted.lst as tests, and the listed test of each."""
+    if not PLANTED.exists():
+        sys.exit(f"{PLANTED.name} is missing")
+    by_name = {test[0]: test for test in tests}
+    runs, listed = [], {}
+    for number, line in enumerate(PLANTED.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 3 or not all(field.startswith("+") for field in fields[2:]):
+            sys.exit(f"{PLANTED.name}:{number}: expected <name> <listed test> <plusargs>")
+        name, base = fields[0], fields[1]
+        if base not in by_name or base not in known:
+            sys.exit(f"{PLANTED.name}:{number}: {base} is not a listed known-issue test")
+        if name in by_name or name in listed:
+            sys.exit(f"{PLANTED.name}:{number}: {name} is already a test name")
+        listed[name] = base
+        if not pattern or re.search(pattern, name):
+            _, flist, top, plusargs = by_name[base]
+            runs.append((name, flist, top, plusargs + fields[2:]))
+    return runs, listed
 
 
 def build_key(flist, top):
@@ -288,6 +390,12 @@ def main():
 
     lists = sorted(LIST_DIR.glob(args.lists)) if args.lists else []
     tests = read_lists(args.filter, lists, args.plusarg)
+    known = read_known()
+    planted_runs, planted = ([], {})
+    if lists:
+        planted_runs, planted = read_planted(args.filter, read_lists("", lists, args.plusarg),
+                                             known)
+    tests += planted_runs
     four_state = four_state_tests(args) if args.four_state else []
     if not tests and not four_state:
         sys.exit("no test selected")
@@ -301,22 +409,49 @@ def main():
 
     outcomes, _, _ = schedule(tests, build_dir, log_dir, args.jobs, args.timeout, flags,
                               data_dir, plain_runs=four_state, plain=args.plain)
-    report(outcomes, read_known(), log_dir)
+    report(outcomes, known, log_dir, planted)
 
 
-def report(outcomes, known, log_dir):
+def planted_state(log, ok, code, entry):
+    """The verdict on a run with a deliberate error, which must be refused."""
+    summary = read_summary(log.read_text(errors="replace")) if log.exists() else None
+    if ok:
+        return False, "the planted error was not detected"
+    if summary is None or not summary.ended or entry.result not in summary.failed:
+        return False, f"the run did not end with a failed RESULT {entry.result} line"
+    if summary.errors == summary.missed:
+        return False, "the planted error was not counted"
+    why = excuse(log, code, entry.result)
+    if why is None:
+        return False, "excused as a known issue"
+    return True, f"refused: {why}"
+
+
+def report(outcomes, known, log_dir, planted=None):
+    planted = planted or {}
     passed = failed = expected = 0
     for name, ok, code, seconds, results in sorted(outcomes):
-        if ok:
+        log = log_dir / f"{name}.log"
+        see = f"see {os.path.relpath(log, ROOT)}"
+        why = None if ok or name not in known else excuse(log, code, known[name].result)
+        if name in planted:
+            good, detail = planted_state(log, ok, code, known[planted[name]])
+            state = f"{'PASS' if good else 'FAIL'} (planted in {planted[name]}, {detail})"
+            passed += good
+            failed += not good
+        elif ok:
             state = "PASS"
             passed += 1
             if name in known:
                 state = "PASS (listed as a known issue, remove the entry)"
-        elif name in known:
-            state = f"KNOWN FAIL ({known[name]})"
+        elif name in known and why is None:
+            state = f"KNOWN FAIL (RESULT {known[name].result}: {known[name].reason})"
             expected += 1
+        elif name in known:
+            state = f"FAIL (listed for RESULT {known[name].result}, not excused: {why}, {see})"
+            failed += 1
         else:
-            state = f"FAIL (exit {code}, see {os.path.relpath(log_dir / (name + '.log'), ROOT)})"
+            state = f"FAIL (exit {code}, {see})"
             failed += 1
         print(f"{state:6} {name} {seconds:6.1f}s")
         for line in results:
