@@ -16,7 +16,8 @@ fourth the review of the tile cache that allocates at post and the cases
 found by random runs with motion and failing reads. The fifth gives the review
 of the spatial filter and of the fine-search centre taken from the coarse cost
 surface, and the sixth the review of the coarse prediction from the block row
-above and of steered-angle compounding.
+above and of steered-angle compounding. The seventh gives a case of the
+register port in reset.
 
 The table below lists the findings of the first review.
 
@@ -291,3 +292,18 @@ R26 K = 5 with HISTORY_DEPTH 2 left over: the  minor    Availability follows the
     history depth, so references 2 to 4 were            from K when compounding.           ``make test-model`` (8x8 runs at
     dropped and the mean covered two angles.                                               HISTORY_DEPTH 2)
 === ========================================== ======== ================================== ==================================
+
+The table below lists the case of the register port in reset.
+
+== =========================================== ======== ================================== ==================================
+#  Failing case                                Severity Change                             Cover
+== =========================================== ======== ================================== ==================================
+47 A transfer with reset low in its setup or   major    PSLVERR is high in the access      ``top_apb_reset_phases`` (reset
+   access phase completed with OKAY, so a               phase of every transfer during     first sampled low in the access
+   write was acknowledged and lost.                     which reset is low in either       phase, both phases in reset, setup
+                                                        phase, the first and last cycles   phase in the last reset cycle,
+                                                        of reset included. A failed write  access in the first cycle after),
+                                                        changes nothing and a failed read  ``fs_apb_reset_phases``
+                                                        returns zero (specification 2.5
+                                                        and 3).
+== =========================================== ======== ================================== ==================================

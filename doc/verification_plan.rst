@@ -118,6 +118,8 @@ Enable, start in mid-frame                    ``top_enable_midframe``,
 Reset, first-cycle access                     ``top_reset_midtraffic_s40`` and ``s41``,
                                               ``top_sof_first_cycle``,
                                               ``top_apb_first_cycle``, ``seq_reset_*``
+APB transfer that meets a reset               ``top_apb_reset_phases``,
+                                              ``fs_apb_reset_phases``
 Malformed frames                              ``top_malformed_*``
 Sizes off the block grid, odd 8x8 block count ``top_odd_sizes``, ``top_width_8mod16``
 Thin frames at the width and height limit     ``top_thin_wide``, ``top_thin_tall``

@@ -225,6 +225,7 @@ module tb_top;
   `include "tb_tests_trace.svh"
   `include "tb_tests_spatial.svh"
   `include "tb_tests_compound.svh"
+  `include "tb_tests_apb_reset.svh"
 
   // ===========================================================================
   // In-flight limit
@@ -253,7 +254,7 @@ module tb_top;
   // process holds the code of every test. The main process sets up the
   // environment and hands its random state to the groups; the one group that
   // knows the test runs it with that state, as if the main process ran it.
-  localparam int unsigned TestGroups = 13;
+  localparam int unsigned TestGroups = 14;
 
   bit                    test_go = 1'b0;
   string                 test_randstate;
@@ -283,6 +284,7 @@ module tb_top;
   `VTNR_TEST_GROUP(10, run_trace_test)
   `VTNR_TEST_GROUP(11, run_spatial_test)
   `VTNR_TEST_GROUP(12, run_compound_test)
+  `VTNR_TEST_GROUP(13, run_apb_reset_test)
 `undef VTNR_TEST_GROUP
 
   initial begin

@@ -26,6 +26,7 @@ class vtnr_input_monitor;
   int unsigned                frames_begun                  = 0;  // as counted by the model
   int unsigned                commits_written               = 0;
   longint unsigned            last_beat_cycle               = 0;
+  bit                         setup_in_reset                = 1'b0;
 
   function new(virtual vtnr_axis_if vif, virtual vtnr_apb_if apb, vtnr_model model,
                vtnr_scoreboard scoreboard, vtnr_perf_monitor perf);
@@ -145,6 +146,9 @@ class vtnr_input_monitor;
   task run();
     forever begin
       @(posedge vif.clk);
+
+      // A write whose setup phase met the reset fails in its access phase.
+      if (apb.psel === 1'b1 && apb.penable !== 1'b1) setup_in_reset = vif.rst_n !== 1'b1;
       if (vif.rst_n !== 1'b1) continue;
 
       if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
@@ -161,7 +165,7 @@ class vtnr_input_monitor;
       end
 
       if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1
-          && !vtnr_apb_driver::expect_error(
+          && !setup_in_reset && !vtnr_apb_driver::expect_error(
               apb.paddr, 1'b1
           ))
         register_write(apb.paddr, apb.pwdata, apb.pstrb);
