@@ -19,7 +19,7 @@ include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-sim test-four-state test-model test-sw clean \
-        penalty-sweep \
+        penalty-sweep fine-texture \
         synth synth-reduced pnr equiv gate
 
 all: lint elab test
@@ -142,6 +142,27 @@ penalty-sweep:
 	    >> $(SWEEP_DIR)/results.txt; \
 	done; done
 	@cat $(SWEEP_DIR)/results.txt
+
+# Model accuracy at PENALTY 8 on draws 0 to 9 of the fine texture, draw 2
+# being fine_texture.hex of dv/tests/cases
+FINE_DRAWS = 10
+FINE_DIR   = $(BUILD)/fine_texture
+
+fine-texture:
+	@mkdir -p $(FINE_DIR)
+	$(SWEEP_VERILATOR) --top-module tb_model_phantoms -f dv/model/tb_model_phantoms.f \
+	  -Mdir $(FINE_DIR)/bench > $(FINE_DIR)/build.log 2>&1 || { tail -20 $(FINE_DIR)/build.log; exit 1; }
+	$(PYTHON) dv/scripts/make_phantoms.py --fine-draws $(FINE_DRAWS) --out $(FINE_DIR)
+	@rm -f $(FINE_DIR)/results.txt
+	@draw=0; while [ $$draw -lt $(FINE_DRAWS) ]; do \
+	  log=$(FINE_DIR)/d$$draw.log; \
+	  $(FINE_DIR)/bench/Vtb_model_phantoms +phantom=$(FINE_DIR)/fine_texture_d$$draw.hex \
+	    +name=fine_d$$draw > $$log 2>&1 && grep -q "TEST PASSED" $$log || \
+	    { echo "fine-texture: run failed, see $$log"; exit 1; }; \
+	  grep -h "^RESULT" $$log | sed "s/^RESULT //" >> $(FINE_DIR)/results.txt; \
+	  draw=$$((draw + 1)); \
+	done
+	@cat $(FINE_DIR)/results.txt
 
 # The register header against the specified register map
 test-sw:

@@ -51,7 +51,7 @@ DRAM model      ``dv/unit/dma``      Self-check of the memory model
 Model scenarios ``dv/model``         Hand-worked outcomes of the model
 Model coarse    ``dv/model``         Hand-worked coarse predictions and penalty scaling
 Model accuracy  ``dv/model``         Motion accuracy of the specified search on textures and on
-                                     the two accuracy phantoms, over PENALTY
+                                     the accuracy phantoms, over PENALTY
 Spatial filter  ``dv/unit/spatial``  Filter against the model, pass-through, frame boundaries, resets
 =============== ==================== ==========================================================
 
@@ -144,7 +144,7 @@ Backpressure without loss                     ``top_sink_hold``, ``top_stall70``
 All candidates equal                          ``top_equal_candidates``
 Median and blend                              ``median_*``, every top-level test
 Motion search to a quarter pixel              ``top_motion_accuracy_b16``, ``_b8``,
-                                              ``_zoom_b16``, ``_zoom_b8``,
+                                              ``_zoom_b16``, ``_zoom_b8``, ``_fine_b16``,
                                               ``model_accuracy``, ``model_phantoms``,
                                               ``fine_shift``
 Coarse search, penalty, current ring          ``coarse_*``
@@ -245,7 +245,7 @@ Cache conflicts                     ``top_tput_opposite_b16``, ``_b8``,   1.25 c
                                     ``top_tput_rotation_b16``, ``_b8``    per pixel
 Motion accuracy                     ``top_motion_accuracy_b16``, ``_b8``, 95%
                                     ``top_motion_accuracy_zoom_b16``,
-                                    ``_zoom_b8``
+                                    ``_zoom_b8``, ``_fine_b16``
 Speckle reduction, no motion        ``top_speckle_static``                1.6
 Speckle reduction with motion       ``top_speckle_motion``                1.6
 Throughput, filter on               ``top_tput_sp_512x512_b16``, ``_b8``, 1.25 cycles
@@ -307,8 +307,11 @@ of 8 bits at RANGE 16, HISTORY 5 and the reset PENALTY of 8. The content is a
 sum of six plane waves of 0.03 to 0.12 cycles per pixel (the band of
 ``texture_subpixel.hex``), with directions spread over a half turn, computed
 at the exact displaced position so that every shift is exact. The waves are
-drawn from the test's seed alone (71 at 16x16, 72 at 8x8), so the model
-testbench ``tb_model_phantoms`` draws the same phantom again. The ten shifts
+built from 24 fixed draws per block size, kept in ``vtnr_motion_scene``
+(those of seed 71 at 16x16 and 72 at 8x8 in the two-state simulator), so
+every simulator and the model testbench ``tb_model_phantoms`` build the same
+frames. Drawn at run time, the waves would follow the simulator's own random
+generator and differ between simulators. The ten shifts
 between frames range from (0.25, -0.5) to (-15.5, 14.5) pixels and take every
 quarter-pixel fraction and both signs on both axes. Vector index 0 of frame t
 is read from its field entry in DRAM before the slot is reused, and is
@@ -326,6 +329,18 @@ vector of each block is taken at its centre and kept, in 1/64 pixel, in
 compared with the model byte for byte, so the test measures the model
 frame's vectors.
 
+``top_motion_accuracy_fine_b16`` runs ``fine_texture.hex`` in the same way at
+16x16, HISTORY 2 and every other field at its reset value. The texture is
+still and has features of about two pixels: random nodes every two pixels,
+expanded bilinearly, with fine noise added and a Gaussian smoothing of half
+a pixel, all on a quarter-pixel grid. The three 128x96 frames of 8 bits
+sample that grid at whole-frame offsets, so every shift is exact, and each
+frame carries new noise of one level. The steps between frames are drawn
+from -12 to 12 quarter pixels per axis. The file holds draw 2 of the fine
+texture (steps (-8, 9) and (-3, -5)), and ``fine_texture_truth.txt`` gives
+each block's true vector in the format of the zoom truth. Two frames of 35
+counted blocks enter the figure.
+
 A block is textured when its mean absolute deviation ``DEV / B^2`` is at
 least ``8 x 2^(D-8)``, D being the depth in bits. A block is counted when it
 is textured, lies whole inside the frame, and the block displaced by its true
@@ -339,7 +354,7 @@ content. Each of the four tests also runs a model of its own at PENALTY 0 on
 the same frames and prints that figure on a ``RESULT`` line, reported only.
 
 ``make penalty-sweep`` measures the model alone at 8 bits for PENALTY 0 to 64
-on both phantoms at both block sizes, and on the band and natural textures of
+on both phantoms and the fine texture at both block sizes, and on the band and natural textures of
 ``model_accuracy`` (seed 1), first with the release 1.1 support of 4 x 4
 decimated samples at 8x8 and then with the 8 x 4 support of the
 specification. The 16x16 figures do not depend on the 8x8 support. The table
@@ -374,6 +389,67 @@ PENALTY Test    Zoom    Band    Natural
 32      79.3    91.9    84.9    62.3
 64      70.2    91.5    76.6    54.0
 ======= ======= ======= ======= =======
+
+The table below gives the model's figures on ``fine_texture.hex`` (draw 2)
+from the same runs, with the 8 x 4 support. The model runs it at HISTORY 5,
+which leaves vector index 0 unchanged.
+
+======= ======= =======
+PENALTY Fine    Fine
+        16x16   8x8
+======= ======= =======
+0       65.7    85.5
+2       68.6    88.8
+4       75.7    90.3
+8       90.0    91.5
+16      92.9    91.2
+32      98.6    70.9
+64      98.6    89.4
+======= ======= =======
+
+``make fine-texture`` measures the model at PENALTY 8 on ten draws of the
+fine texture, written into the build folder by ``make_phantoms.py
+--fine-draws``. A miss is charged to the coarse search when the coarse
+vector lies more than one decimated pixel from the true vector on either
+axis. The table below gives the share within a quarter pixel, in percent.
+
+==== ============== ======= ======= ==================
+Draw Steps          16x16   8x8     Coarse misses,
+                                    16x16 and 8x8
+==== ============== ======= ======= ==================
+0    (-11, -8),     94.3    97.6    4 of 4, 7 of 8
+     (6, -3)
+1    (12, 4),       97.1    98.8    2 of 2, 3 of 4
+     (-4, -7)
+2    (-8, 9),       90.0    91.5    7 of 7, 24 of 28
+     (-3, -5)
+3    (-9, 3),       98.6    100.0   0 of 1, 0 of 0
+     (12, -5)
+4    (-8, -1),      92.9    97.3    4 of 5, 8 of 9
+     (7, 2)
+5    (2, 1),        97.3    99.1    0 of 2, 3 of 3
+     (0, 8)
+6    (1, 6),        98.6    99.1    1 of 1, 3 of 3
+     (11, -4)
+7    (8, -8),       71.4    80.0    20 of 20, 65 of 66
+     (8, -7)
+8    (-4, 9),       95.7    98.2    3 of 3, 6 of 6
+     (-2, -3)
+9    (-9, 10),      82.9    94.8    11 of 12, 17 of 17
+     (7, 9)
+All                 91.9    95.7    52 of 57,
+                                    136 of 144
+==== ============== ======= ======= ==================
+
+Five of the ten draws miss 95% at 16x16 (71.4% to 94.3%), and 52 of the 57
+misses at 16x16 have a coarse vector more than one decimated pixel from the
+truth. The 4 x 4 averaging of the decimated frame removes most of a
+two-pixel texture, so the coarse search of the specification's section 8.2
+often settles in a wrong basin and the fine search, at plus or minus 2
+pixels about it, cannot reach the true vector. A larger PENALTY pulls the
+coarse vector towards its prediction, which helps here only because these
+steps stay within 3 pixels, and it costs the test phantom at 8x8 and, at 64,
+at 16x16.
 
 No PENALTY gives 95% at 8x8 on both phantoms with either support. The reset
 value of 8 (``PENALTY_RESET``) keeps the 8 x 4 support and gives the best
@@ -578,21 +654,30 @@ weaknesses of the motion tests.
    ``dv/tests/known_issues.txt``. No PENALTY from 0 to 64 reaches 95% at 8x8
    on both phantoms, with the 4 x 4 or the 8 x 4 support. The target of the
    specification's section 10 stands.
-2. ``speckle_motion.hex`` holds six frames, so only two frames with four
+2. The 16x16 figure reaches 95% on the test phantom and on the rotation and
+   zoom phantom only. On the fine texture (section 5.2) the model gives 90.0%
+   on the draw of ``top_motion_accuracy_fine_b16`` and 71.4% to 98.6% over
+   ten draws (``make fine-texture``), and on the natural texture of
+   ``model_accuracy`` 88.8% (``make penalty-sweep``). The misses come from
+   the coarse search on the 4 x 4 averaged frames, which the block follows
+   bit for bit, so ``top_motion_accuracy_fine_b16`` fails on its figure and
+   is listed in ``dv/tests/known_issues.txt``. The target of the
+   specification's section 10 stands.
+3. ``speckle_motion.hex`` holds six frames, so only two frames with four
    references enter the speckle figure with motion.
-3. The motion-accuracy figure leaves out partial blocks and blocks whose true
+4. The motion-accuracy figure leaves out partial blocks and blocks whose true
    match reaches outside the frame (section 5.2). Vectors at the borders are
    checked against the model only, in ``top_motion_borders``.
-4. ``top_scene_cut`` expects the cut on frame 3 of ``scene_cut.hex``. The
+5. ``top_scene_cut`` expects the cut on frame 3 of ``scene_cut.hex``. The
    test also checks that the model declares it there, so a change of the
    phantom or of the exclusion rule shows as a test failure.
-5. Each throughput and conflict test runs one seed and one motion pattern, and
+6. Each throughput and conflict test runs one seed and one motion pattern, and
    the conflict tests measure one frame period each.
-6. Four cover points of section 6 are reached by stimulus alone or measured
+7. Four cover points of section 6 are reached by stimulus alone or measured
    in part, and no test fails when they are missed: the long holds of the
    output and of the write channels, 32 reads and 16 writes outstanding, and
    the reads in flight at a size change and at a flush command.
-7. The filter figures of section 5.4 are judged at settings that this plan
+8. The filter figures of section 5.4 are judged at settings that this plan
    chooses, because the specification gives none. At THRESHOLD 64 and GAIN
    255 the step of ``top_sp_edge`` widens by 1.04 pixels, because the contrast
    across this step (about 93 levels against a residual speckle of 10 to 13
@@ -600,18 +685,18 @@ weaknesses of the motion tests.
    settings that meet the target depend on the contrast of the edges and on
    the speckle, and software must choose them. That figure is reported and
    not judged.
-8. The speckle and edge figures of the filter rest on one phantom each, of
+9. The speckle and edge figures of the filter rest on one phantom each, of
    80x64 and 72x66 pixels and six frames, and only two frames of
    ``speckle_motion.hex`` have four references. ``top_sp_boundary_*``
    measures one frame size per block size, and the wait of a frame whose
    ENABLE or WIDTH differs from the previous one is checked only through the
    output pixels.
-9. In pass-through the filter testbench compares TREADY with the input only
-   while TVALID is high. After a frame with the filter on, the first pixel of
-   a disabled frame may wait, and the longest wait is reported (5 cycles in
-   ``spatial_changes_s1``) but not bounded, because the specification gives
-   no bound. The rule that the filtered output comes from flip-flops is
-   checked only as an output that holds between clock edges.
+10. In pass-through the filter testbench compares TREADY with the input only
+    while TVALID is high. After a frame with the filter on, the first pixel of
+    a disabled frame may wait, and the longest wait is reported (5 cycles in
+    ``spatial_changes_s1``) but not bounded, because the specification gives
+    no bound. The rule that the filtered output comes from flip-flops is
+    checked only as an output that holds between clock edges.
 
 8 Steered-Angle Compounding
 ===========================

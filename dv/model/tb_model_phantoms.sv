@@ -10,7 +10,7 @@ module tb_model_phantoms;
   localparam real TARGET = 95.0;
   localparam real TARGET_TEST_B16 = 97.1;
   localparam string ZOOM_PATH = "dv/tests/cases/zoom_rotation.hex";
-  localparam string ZOOM_TRUTH = "dv/tests/cases/zoom_rotation_truth.txt";
+  localparam string FINE_PATH = "dv/tests/cases/fine_texture.hex";
 
   logic        clk = 1'b0;
   int unsigned cycles = 0;
@@ -82,12 +82,13 @@ module tb_model_phantoms;
     return dev;
   endfunction
 
-  function automatic void report(string name, int unsigned hits, int unsigned total, real target);
+  function automatic void report(string name, int unsigned hits, int unsigned total, real target,
+                                 int unsigned least = 200);
     real   share = 100.0 * hits / (total > 0 ? total : 1);
     string verdict = share >= target ? "met" : "missed";
     $display("RESULT %s penalty %0d columns %0d: %.1f%% (%0d of %0d textured blocks), target %.1f%% %s",
              name, penalty, columns, share, hits, total, target, verdict);
-    if (total < 200) begin
+    if (total < least) begin
       errors++;
       $display("ERROR %s: only %0d textured blocks measured", name, total);
     end
@@ -98,7 +99,7 @@ module tb_model_phantoms;
   // ===========================================================================
 
   // The steps and the seed of each block size are those of the top-level
-  // test, whose texture the seeded constructor draws again.
+  // test, and the waves are its fixed draws.
   task automatic run_test_phantom(bit block16);
     int               steps_x [$] = '{1, -5, 10, -15, 22, -29, 37, -45, 54, -62};
     int               steps_y [$] = '{-2, 3, -7, 13, -19, 26, -33, 42, -50, 58};
@@ -115,9 +116,12 @@ module tb_model_phantoms;
     int               got_x;
     int               got_y;
     int               b;
+    int               draws   [$];
 
-    process::self().srandom(block16 ? 71 : 72);
     moving = new(width, height, 8, 6, 0.03, 0.12);
+    vtnr_motion_scene::accuracy_draws(block16 ? 71 : 72, draws);
+    if (draws.size() == 0) $fatal(1, "no fixed draws of the accuracy phantom");
+    moving.set_waves(draws, 0.03, 0.12);
     moving.set_steps(steps_x, steps_y);
     for (int n = 0; n <= steps_x.size(); n++) begin
       push_frame(model, moving.next_frame(), width, height, f);
@@ -145,15 +149,19 @@ module tb_model_phantoms;
   endtask
 
   // ===========================================================================
-  // Rotation and zoom phantom
+  // Phantoms with a truth file
   // ===========================================================================
 
   // Truth in 1/64 pixel per block size, frame and block
   int truth_x[int][int][int];
   int truth_y[int][int][int];
 
-  function automatic void read_truth();
-    int    fd = $fopen(ZOOM_TRUTH, "r");
+  function automatic string truth_path(string path);
+    return {path.substr(0, path.len() - 5), "_truth.txt"};
+  endfunction
+
+  function automatic void read_truth(string path);
+    int    fd = $fopen(path, "r");
     string line;
     int    block;
     int    frame;
@@ -162,35 +170,37 @@ module tb_model_phantoms;
     int    vx;
     int    vy;
 
-    if (fd == 0) $fatal(1, "%s: cannot open", ZOOM_TRUTH);
+    truth_x.delete();
+    truth_y.delete();
+    if (fd == 0) $fatal(1, "%s: cannot open", path);
     while ($fgets(line, fd)) begin
       if (line.len() < 2 || line.substr(0, 1) == "//") continue;
       if ($sscanf(line, "%d %d %d %d %d %d", block, frame, bx, by, vx, vy) != 6)
-        $fatal(1, "%s: unparsed line %s", ZOOM_TRUTH, line);
+        $fatal(1, "%s: unparsed line %s", path, line);
       truth_x[block][frame][(by<<16)|bx] = vx;
       truth_y[block][frame][(by<<16)|bx] = vy;
     end
     $fclose(fd);
   endfunction
 
-  function automatic void read_phantom(output int width, output int height,
+  function automatic void read_phantom(string path, output int width, output int height,
                                        output pix_array_t images[$]);
-    int    fd = $fopen(ZOOM_PATH, "r");
+    int    fd = $fopen(path, "r");
     string line;
     int    frames;
     int    depth;
     int    value;
 
-    if (fd == 0) $fatal(1, "%s: cannot open", ZOOM_PATH);
+    if (fd == 0) $fatal(1, "%s: cannot open", path);
     void'($fgets(line, fd));
     void'($fgets(line, fd));
     if ($sscanf(line, "// width %d height %d frames %d depth %d", width, height, frames, depth) != 4
         || depth != 8)
-      $fatal(1, "%s: header %s", ZOOM_PATH, line);
+      $fatal(1, "%s: header %s", path, line);
     for (int n = 0; n < frames; n++) begin
       pix_array_t pix = new[width * height];
       for (int i = 0; i < width * height; i++) begin
-        if ($fscanf(fd, "%h", value) != 1) $fatal(1, "%s: short file", ZOOM_PATH);
+        if ($fscanf(fd, "%h", value) != 1) $fatal(1, "%s: short file", path);
         pix[i] = shortint'(value);
       end
       images.push_back(pix);
@@ -199,17 +209,22 @@ module tb_model_phantoms;
   endfunction
 
   // A block counts when it is textured and its whole match at its own true
-  // vector lies inside the frame.
-  task automatic run_zoom_phantom(bit block16, pix_array_t images[$], int width, int height);
+  // vector lies inside the frame. A miss is charged to the coarse search when
+  // the coarse vector lies more than one decimated pixel from the truth.
+  task automatic run_truth_phantom(string name, bit block16, pix_array_t images[$], int width,
+                                   int height, int unsigned least);
     int              block = block16 ? 16 : 8;
     vtnr_model       model = new_model(width, height, block16);
     vtnr_model_frame f;
     int unsigned     hits = 0;
     int unsigned     total = 0;
+    int unsigned     coarse_misses = 0;
     real             true_x;
     real             true_y;
     real             error_x;
     real             error_y;
+    real             coarse_x;
+    real             coarse_y;
     int              b;
 
     foreach (images[n]) begin
@@ -230,15 +245,35 @@ module tb_model_phantoms;
           error_y = real'($signed(f.field_vy[b][0])) / 4.0 - true_y;
           total++;
           if (f.field_valid[b][0] && error_x * error_x <= 0.0625 + 1.0e-9 &&
-              error_y * error_y <= 0.0625 + 1.0e-9)
+              error_y * error_y <= 0.0625 + 1.0e-9) begin
             hits++;
-          else if ($test$plusargs("debug"))
-            $display("miss B %0d frame %0d (%0d, %0d): true (%.2f, %.2f) v1 (%0d, %0d)", block, n,
-                     bx, by, true_x, true_y, $signed(f.field_vx[b][0]), $signed(f.field_vy[b][0]));
+            continue;
+          end
+          coarse_x = 4.0 * real'(f.coarse_x[b]) - true_x;
+          coarse_y = 4.0 * real'(f.coarse_y[b]) - true_y;
+          if (coarse_x * coarse_x > 16.0 || coarse_y * coarse_y > 16.0) coarse_misses++;
+          if ($test$plusargs("debug"))
+            $display("miss B %0d frame %0d (%0d, %0d): true (%.2f, %.2f) coarse (%0d, %0d) v1 (%0d, %0d)",
+                     block, n, bx, by, true_x, true_y, f.coarse_x[b], f.coarse_y[b],
+                     $signed(f.field_vx[b][0]), $signed(f.field_vy[b][0]));
         end
       end
     end
-    report($sformatf("accuracy_zoom_b%0d", block), hits, total, TARGET);
+    report($sformatf("%s_b%0d", name, block), hits, total, TARGET, least);
+    $display("RESULT %s_b%0d_coarse penalty %0d columns %0d: %0d of %0d misses with the coarse vector more than one decimated pixel from the truth",
+             name, block, penalty, columns, coarse_misses, total - hits);
+  endtask
+
+  // Three frames of the fine texture give about 70 counted blocks at 16x16.
+  task automatic run_file(string name, string path, int unsigned least);
+    pix_array_t images[$];
+    int         width;
+    int         height;
+
+    read_truth(truth_path(path));
+    read_phantom(path, width, height, images);
+    run_truth_phantom(name, 1'b1, images, width, height, least);
+    run_truth_phantom(name, 1'b0, images, width, height, least);
   endtask
 
   // ===========================================================================
@@ -246,20 +281,23 @@ module tb_model_phantoms;
   // ===========================================================================
 
   initial begin
-    pix_array_t images[$];
-    int         width;
-    int         height;
+    string path;
+    string name = "accuracy_draw";
 
     void'($value$plusargs("penalty=%d", penalty));
     void'($value$plusargs("columns=%d", columns));
     if (penalty > 255 || !(columns inside {4, 8})) $fatal(1, "penalty or columns out of range");
 
-    run_test_phantom(1'b1);
-    run_test_phantom(1'b0);
-    read_truth();
-    read_phantom(width, height, images);
-    run_zoom_phantom(1'b1, images, width, height);
-    run_zoom_phantom(1'b0, images, width, height);
+    // one further phantom alone, for the draws of a texture
+    if ($value$plusargs("phantom=%s", path)) begin
+      void'($value$plusargs("name=%s", name));
+      run_file(name, path, 50);
+    end else begin
+      run_test_phantom(1'b1);
+      run_test_phantom(1'b0);
+      run_file("accuracy_zoom", ZOOM_PATH, 200);
+      run_file("accuracy_fine", FINE_PATH, 50);
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else begin

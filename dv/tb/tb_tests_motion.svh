@@ -30,16 +30,20 @@ endfunction
 
 // Steps spread over the whole range of RANGE 16, in quarter pixels, with
 // every fraction and sign on both axes, at 8-bit depth. The texture band is
-// that of texture_subpixel.hex, and the texture is drawn from the test's
-// seed alone, as tb_model_phantoms draws it again.
+// that of texture_subpixel.hex. At seeds 71 and 72 the waves come from the
+// fixed draws of vtnr_motion_scene, so every simulator and tb_model_phantoms
+// build the same frames. Any other seed draws them at run time.
 int accuracy_steps_x[$] = '{1, -5, 10, -15, 22, -29, 37, -45, 54, -62};
 int accuracy_steps_y[$] = '{-2, 3, -7, 13, -19, 26, -33, 42, -50, 58};
 
 function automatic vtnr_motion_scene accuracy_scene();
   vtnr_motion_scene moving;
+  int               draws[$];
 
   process::self().srandom(seed);
   moving = new(128, 96, 8, 6, 0.03, 0.12);
+  vtnr_motion_scene::accuracy_draws(seed, draws);
+  if (draws.size() > 0) moving.set_waves(draws, 0.03, 0.12);
   moving.set_steps(accuracy_steps_x, accuracy_steps_y);
   return moving;
 endfunction
@@ -180,11 +184,20 @@ function automatic void zoom_hits(vtnr_model_frame frame, int block, int truth[i
   end
 endfunction
 
-// The field region of every frame is compared with the model's byte for
-// byte, so the model frame's vectors are those the block wrote.
 task automatic test_motion_accuracy_zoom();
-  string           path = "dv/tests/cases/zoom_rotation.hex";
-  string           truth_path = "dv/tests/cases/zoom_rotation_truth.txt";
+  accuracy_phantom("zoom_rotation", "motion_accuracy_zoom", 5);
+endtask
+
+task automatic test_motion_accuracy_fine();
+  accuracy_phantom("fine_texture", "motion_accuracy_fine", 2);
+endtask
+
+// Runs a phantom of dv/tests/cases against its truth file. The field region
+// of every frame is compared with the model's byte for byte, so the model
+// frame's vectors are those the block wrote.
+task automatic accuracy_phantom(string name, string key, int unsigned history);
+  string           path = {"dv/tests/cases/", name, ".hex"};
+  string           truth_path = {"dv/tests/cases/", name, "_truth.txt"};
   int unsigned     block16 = 1;
   int              block;
   pix_array_t      images[$];
@@ -235,6 +248,7 @@ task automatic test_motion_accuracy_zoom();
 
   cfg = motion_set(width, height, block16[0]);
   cfg.depth_code = 0;
+  cfg.hist_depth = history;
   cfg.place_slots();
   random_memory();
   commit_set(cfg);
@@ -251,10 +265,10 @@ task automatic test_motion_accuracy_zoom();
   end
 
   share = 100.0 * hits / (blocks > 0 ? blocks : 1);
-  $display("RESULT motion_accuracy_zoom block %0d %.1f%% of %0d textured blocks within a quarter pixel, limit 95%% %s",
-           block, share, blocks, vtnr_tb_log::verdict(1'b1, blocks > 0 && share >= 95.0));
-  $display("RESULT motion_accuracy_zoom_penalty0 block %0d %.1f%% of %0d textured blocks within a quarter pixel, model at PENALTY 0 REPORTED",
-           block, 100.0 * plain_hits / (plain_blocks > 0 ? plain_blocks : 1), plain_blocks);
+  $display("RESULT %s block %0d %.1f%% of %0d textured blocks within a quarter pixel, limit 95%% %s",
+           key, block, share, blocks, vtnr_tb_log::verdict(1'b1, blocks > 0 && share >= 95.0));
+  $display("RESULT %s_penalty0 block %0d %.1f%% of %0d textured blocks within a quarter pixel, model at PENALTY 0 REPORTED",
+           key, block, 100.0 * plain_hits / (plain_blocks > 0 ? plain_blocks : 1), plain_blocks);
   if (blocks == 0 || share < 95.0)
     vtnr_tb_log::error($sformatf("motion accuracy on %s %.1f%% at block %0d below 95%%", path,
                                  share, block));
@@ -547,6 +561,7 @@ task automatic run_motion_test(string name, output bit known);
   case (name)
     "motion_accuracy":   test_motion_accuracy();
     "motion_accuracy_zoom": test_motion_accuracy_zoom();
+    "motion_accuracy_fine": test_motion_accuracy_fine();
     "motion_borders":    test_motion_borders();
     "motion_range":      test_motion_range();
     "scene_cut":         test_scene_cut();

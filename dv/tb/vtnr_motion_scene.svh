@@ -42,15 +42,51 @@ class vtnr_motion_scene extends vtnr_scene;
 
     // directions spread over a half turn, so that no motion is ambiguous
     for (int i = 0; i < int'(waves); i++) begin
-      real direction = TWO_PI / 2.0 * (real'(i) + real'($urandom_range(0, 500)) / 1000.0) / waves;
-      real radius = low + (high - low) * real'($urandom_range(0, 1000)) / 1000.0;
-      wave_fx.push_back(radius * $cos(direction));
-      wave_fy.push_back(radius * $sin(direction));
-      wave_phase.push_back(TWO_PI * real'($urandom_range(0, 1000)) / 1000.0);
-      wave_weight.push_back(0.5 + real'($urandom_range(0, 500)) / 1000.0);
-      weight_sum += wave_weight[i];
+      int turn = $urandom_range(0, 500);
+      int size = $urandom_range(0, 1000);
+      int phase = $urandom_range(0, 1000);
+      int weight = $urandom_range(0, 500);
+      add_wave(i, waves, low, high, '{turn, size, phase, weight});
     end
     texture_on = waves > 0;
+  endfunction
+
+  // One wave from its four draws: direction jitter and weight in 0 to 500,
+  // radius and phase in 0 to 1000
+  function void add_wave(int index, int unsigned waves, real low, real high, int draw[4]);
+    real direction = TWO_PI / 2.0 * (real'(index) + real'(draw[0]) / 1000.0) / waves;
+    real radius = low + (high - low) * real'(draw[1]) / 1000.0;
+    wave_fx.push_back(radius * $cos(direction));
+    wave_fy.push_back(radius * $sin(direction));
+    wave_phase.push_back(TWO_PI * real'(draw[2]) / 1000.0);
+    wave_weight.push_back(0.5 + real'(draw[3]) / 1000.0);
+    weight_sum += wave_weight[index];
+  endfunction
+
+  // Replaces the waves by ones built from a list of draws, four per wave
+  function void set_waves(int draws[$], real low, real high);
+    int unsigned waves = draws.size() / 4;
+    wave_fx.delete();
+    wave_fy.delete();
+    wave_phase.delete();
+    wave_weight.delete();
+    weight_sum = 0.0;
+    for (int i = 0; i < int'(waves); i++)
+    add_wave(i, waves, low, high, '{draws[4*i], draws[4*i+1], draws[4*i+2], draws[4*i+3]});
+    texture_on = waves > 0;
+  endfunction
+
+  // Draws of the accuracy phantom at seeds 71 and 72, as Verilator's $urandom
+  // gives them after srandom. They are kept as numbers because another
+  // simulator's generator gives other draws, and so another texture.
+  static function void accuracy_draws(int unsigned seed, output int draws[$]);
+    case (seed)
+      71: draws = '{42, 541, 98, 296, 360, 265, 713, 427, 266, 155, 868, 421,
+                    89, 249, 0, 103, 468, 121, 591, 20, 424, 335, 221, 482};
+      72: draws = '{11, 561, 347, 109, 114, 269, 282, 412, 442, 47, 855, 283,
+                    0, 211, 427, 296, 295, 327, 313, 242, 252, 122, 1, 79};
+      default: draws.delete();
+    endcase
   endfunction
 
   function void set_steps(int x[$], int y[$]);
