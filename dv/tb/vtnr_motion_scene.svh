@@ -76,8 +76,8 @@ class vtnr_motion_scene extends vtnr_scene;
     texture_on = waves > 0;
   endfunction
 
-  // Draws of the accuracy phantom at seeds 71 and 72, as Verilator's $urandom
-  // gives them after srandom. They are kept as numbers because another
+  // Draws of the accuracy phantom at seeds 71 and 72, as the two-state simulator's
+  // $urandom gives them after srandom. They are kept as numbers because another
   // simulator's generator gives other draws, and so another texture.
   static function void accuracy_draws(int unsigned seed, output int draws[$]);
     case (seed)
