@@ -18,30 +18,30 @@ tools that run each step are named in ``tools/README.rst``.
 The reduced build limits the frame size, which shrinks only the line buffer,
 the spatial filter's line store and the decimator arrays. The estimators, the composer and the caches do not
 scale with the frame, so the reduced netlist is almost as large as the full
-one and is laid out whole. The table below gives the netlist of this RTL
-written by ``make equiv`` on 3 threads, which is the one laid out in
-section 2. The column headed This RTL gives the RTL before the sequencer's
-and the median unit's timing paths were restructured, and every run of this
-document must be made again on the present RTL.
+one and is laid out whole. The table below gives the netlist that ``make
+equiv`` wrote from the RTL of this build on 3 threads, which is the one laid
+out in section 2.
 
-=================================== ================= =================
-Figure                              This RTL          Release 1.1
-=================================== ================= =================
-Cells                               958,164           879,762
-Registers                           208,613           192,709
-Macros                              128               128
-Area                                212,737.1 um2     200,974.0 um2
-Estimated worst slack               -1 ps             +359 ps
-Unbuffered worst slack              -490.2 ps         (not recorded)
-Wall time                           621 s             292 s
-Measured by                         ``make equiv``    ``make equiv``
-=================================== ================= =================
+=================================== =================
+Figure                              Value
+=================================== =================
+Cells                               964,848
+Registers                           208,935
+Macros                              128
+Area                                213,009.2 um2
+Estimated worst slack               +241 ps
+Unbuffered worst slack              -20.8 ps
+Wall time                           117 s
+Measured by                         ``make equiv``
+=================================== =================
 
-The estimate of this netlist and its unbuffered timing both give their
-latest path inside the sequencer, from ``frame_count_r`` to
-``list_len_r``. Layout met it (section 2.2). The flat netlist of ``make
-synth-reduced`` of this RTL is described in ``doc/synthesis.rst`` section
-4.1.
+The estimate names the path from ``i_rst_n`` to ``o_apb_prdata[0]``, which
+crosses ``vtnr_regs``, as its latest. The unbuffered timing gives its worst
+path from ``u_field_join``'s item FIFO read pointer to
+``u_field_writer.item_base_r[39]``, across the border of the two units and
+nets of 111 and 114 loads that have no buffer tree before layout. Layout
+meets both (section 2.3). The flat netlist of ``make synth-reduced`` is
+described in ``doc/synthesis.rst`` section 4.1.
 
 The targets read the RTL in ``rtl/`` of the work tree. ``SOURCE_ROOT=DIR``
 makes ``make equiv``, ``make synth-reduced`` and ``make gate`` read
@@ -70,9 +70,9 @@ net, places the new cell inside the driver's unit and, having no new port,
 leaves the loads on the old side without a driver at the top level. The
 placer therefore keeps none of its timing repairs (``GPL_KEEP_OVERFLOW`` of
 0) and timing repair copies no gate (``SKIP_GATE_CLONING``). Splits by the
-repair of slew and capacitance still happen. In the fourth run of section 2.2
-the only loads that they dropped were unit input bits that no cell reads,
-which hold no place on a routed net (section 3.3). The files of the layout are listed in the table below.
+repair of slew and capacitance still happen. In the run of section 2.2 the
+only loads that they dropped were unit input bits that no cell reads, which
+hold no place on a routed net (section 3.3). The files of the layout are listed in the table below.
 
 ========================= ===================================================
 File                      Content
@@ -95,8 +95,9 @@ Platform                         ASAP7, RVT cells
 Corners                          WC (SS, 0.63 V, 100 C) for setup and hold,
                                  BC (FF, 0.77 V, 25 C) for hold
 Clock                            3125 ps (320 MHz) on ``i_clk``
-Input and output delay, max      1250 ps after ``i_clk``, every port but
-                                 ``i_clk``
+Input and output delay, max      1250 ps (40% of the period), every port
+                                 but ``i_clk``, from the clock pin of
+                                 ``u_regs.slverr_r``
 Input delay, min                 30 ps, from the clock pin of
                                  ``u_regs.slverr_r``
 Output delay, min                -35 ps (a far hold time of 35 ps), from
@@ -119,14 +120,16 @@ Macros                           the macros of ``doc/synthesis.rst`` 3.1,
 ================================ ==========================================
 
 The far side of every port is taken to be clocked through a tree with the
-same insertion delay as the block's own. The minimum delays are therefore
-given from the clock pin of one flip-flop of the block, whose arrival holds
-the insertion delay of each corner, and not from ``i_clk``. The input value
-is the clock-to-output time of the far flip-flop, just under that of the
-fastest flip-flop of the library at the BC corner (32 ps). The far hold
-time is the largest of the library's flip-flops at the BC corner. The
-maximum delays are still given from ``i_clk``, so an input path gains the
-insertion delay and an output path loses it.
+same insertion delay as the block's own. Every input and output delay,
+maximum and minimum, is therefore given from the clock pin of one flip-flop
+of the block, whose clock arrival holds the insertion delay of each corner,
+and not from ``i_clk``. The far side so keeps its 40% of the period on inputs
+and outputs alike at both corners, and hold is checked against a far clock
+that arrives with the block's. Before the clock tree is built the clocks are
+ideal and the pin's clock arrives at 0. The minimum input delay is the
+clock-to-output time of the far flip-flop, just under that of the fastest
+flip-flop of the library at the BC corner (32 ps). The far hold time is the
+largest of the library's flip-flops at the BC corner.
 
 The macro Liberty files hold one corner, so they are read at both corners.
 The macros have abstracts and no layout, so their GDS cells are allowed to be
@@ -142,109 +145,68 @@ stopped can be continued from its last finished stage with
 -----------
 
 One run of ``make pnr`` was made on the netlist of section 1, in the work
-tree of this RTL, on 3 cores. The table below gives its figures beside those
-of release 1.1, read by ``layout/pnr_summary.py`` from the flow's final
-metrics and reports, with the timing taken from extracted parasitics. The
-target of every slack is 0 ps or more and the target of the router
-violations is 0.
+tree of this build, on 4 cores. The table below gives its figures, read by
+``layout/pnr_summary.py`` from the flow's final metrics and reports, with the
+timing taken from extracted parasitics. The target of every slack is 0 ps or
+more and the target of the router and antenna violations is 0.
 
-======================================== ================ ================
-Figure                                   This RTL         Release 1.1
-======================================== ================ ================
-Die area                                 565,811 um2      535,811 um2
-Core area                                535,701 um2      506,699 um2
-Cell area                                225,975 um2      213,704 um2
-Macro area                               76,495 um2       76,495 um2
-Utilisation of the core                  42.2%            42.2%
-Macros                                   128              128
-Port bits                                840              837
-Hold buffers, clock tree stage           1,026            623
-Hold buffers, global route stage         4,725            5,725
-Setup worst slack, WC                    +197.5 ps        +19.3 ps
-Setup worst slack, BC                    +374.2 ps        +311.5 ps
-Hold worst slack, WC                     +41.1 ps         +48.2 ps
-Hold worst slack, BC                     +6.3 ps          +9.1 ps
-Setup and hold violations                0                0
-Router violations                        0                0
-Antenna violations                       0                0
-Cores                                    3                4
-Wall time                                1,830 s and      2,272 s
-                                         3,271 s
-Measured by                              ``make pnr``     ``make pnr``
-======================================== ================ ================
+======================================== ================
+Figure                                   Value
+======================================== ================
+Die area                                 566,509 um2
+Core area                                536,452 um2
+Cell area                                226,596 um2
+Macro area                               76,495 um2
+Utilisation of the core                  42.2%
+Macros                                   128
+Port bits                                840
+Hold buffers, clock tree stage           2,307
+Hold buffers, global route stage         13,962
+Setup worst slack, WC                    +187.95 ps
+Setup worst slack, BC                    +380.34 ps
+Hold worst slack, WC                     +24.89 ps
+Hold worst slack, BC                     +14.36 ps
+Setup and hold violations                0
+Router violations                        0
+Antenna violations                       0
+Cores                                    4
+Wall time                                2,406 s
+Measured by                              ``make pnr``
+======================================== ================
 
-The first call of ``make pnr`` was ended in global placement by the kernel's
-out-of-memory killer after 1,830 s, while other jobs held most of the
-machine's 23 GB. The call ``make pnr PNR_RESUME=1`` then ran global placement
-again and finished the flow in 3,271 s. Its stages took 18.0 minutes in
-global placement, 11.1 in the clock tree stage, 5.3 in global route and 5.9
-in detailed routing, which peaked at 12.9 GB.
-
-After the clock tree the setup slack was -352.2 ps, on the reset's path to
-``o_m_axi_wvalid``. After timing repair at global route it was +126.4 ps by
-the global route's parasitics, with no failing endpoint, and +197.5 ps with
-the extracted parasitics of the routed wires.
+The flow's stages took 7.9 minutes in global placement, 12.1 in the clock
+tree stage, 3.1 in global route and 4.9 in detailed routing, which peaked at
+13.1 GB, the most of any stage. After timing repair at global route the
+setup slack was +144.3 ps by the global route's parasitics.
 
 2.3 Worst Paths
 ---------------
 
 The table below gives the worst path of each check and corner, from the
-final reports (``6_setup_WC.rpt`` and the three others) of the run of this
-RTL.
+final reports (``6_setup_WC.rpt`` and the three others) of the run of
+section 2.2.
 
-===== ====== ========== ========================================================================== ====================================================================================
-Check Corner Slack      Start point                                                                End point
-===== ====== ========== ========================================================================== ====================================================================================
-setup WC     +197.53 ps ``i_rst_n``                                                                ``o_m_axis_tvalid``
-setup BC     +374.20 ps ``i_rst_n``                                                                ``o_m_axis_tvalid``
-hold  WC     +41.05 ps  ``u_coarse/u_select.multiple_r[111]``                                      ``u_coarse/u_select.multiple_s2_r[111]``
-hold  BC     +6.32 ps   ``u_cache/g_ref[1].u_ref_cache.g_port[1].u_port.rsp_r[203]``               ``u_warp/g_window[1].u_odd.g_macro.g_row[0].g_col[4].g_32x46.u_macro``
-===== ====== ========== ========================================================================== ====================================================================================
+===== ====== ========== ============================================================ =========================================================================================
+Check Corner Slack      Start point                                                  End point
+===== ====== ========== ============================================================ =========================================================================================
+setup WC     +187.95 ps ``i_rst_n``                                                  ``o_m_axis_tvalid``
+setup BC     +380.34 ps ``i_rst_n``                                                  ``o_m_axi_arvalid``
+hold  WC     +24.89 ps  ``u_coarse/u_load/u_band.req_r[56]``                         ``u_dma/u_rd.g_split[4].u_split.addr_r[21]``
+hold  BC     +14.36 ps  ``u_warp/write_even_addr_r[0]``                              ``u_warp/g_window[0].u_even.g_macro.g_row[0].g_col[6].g_32x46.u_macro``
+===== ====== ========== ============================================================ =========================================================================================
 
 The five worst setup paths of each corner are the reset's paths to the valid
 outputs and ``o_s_axis_tready``, which must be low in the cycle in which the
-reset is sampled. At WC they are followed by ``o_s_axis_tready``
-(+248.1 ps), ``o_m_axi_arvalid`` (+271.9 ps), ``o_m_axi_awvalid``
-(+280.4 ps) and ``o_m_axi_wvalid`` (+281.9 ps). Every path between
-registers therefore has +197.5 ps or more at WC, the sequencer's path of
-section 1 among them. In release 1.1 the worst setup path ran from
-``i_apb_psel`` to ``o_apb_prdata[0]`` (+19.3 ps at WC), through three read
-data bits that the pin placer had put on the far edge of the die. In this
-run the APB read data paths are not among the five worst of either corner.
+reset is sampled. At WC they are followed by ``o_m_axi_arvalid``
+(+195.1 ps), ``o_s_axis_tready`` (+214.4 ps), ``o_m_axi_wvalid``
+(+253.7 ps) and ``o_m_axi_awvalid`` (+263.5 ps).
 
-2.4 Earlier Runs
-----------------
-
-The run of release 1.1 is given in sections 2.2 and 2.3. Four runs of
-``make pnr`` were made on the netlist of release 1.0, the first two on 4
-cores, the third on 8 and the fourth on 6. In the first, the drivers
-of constant port bits were released after the floorplan like the others, and
-repair removed one of them (bit 260 of the decimator's current-line output,
-which no unit reads). The second run keeps those drivers, but released those
-of bits that no logic outside their unit reads, and one such bit lost its
-connection. The third run holds both kinds, and one net of its routed
-netlist still had loads and no driver. A repeat of the third run, stopped
-after placement, showed why: the placer kept its timing repairs and copied the
-drivers of six bits of the context table inside the sequencer, which left
-loads of each without a driver at the top level. The fourth run keeps no
-placer repair and copies no gate (section 2.1), and its routed netlist was
-proved.
-
-Four earlier runs laid out the flat netlist of ``make synth-reduced``
-(``make pnr PNR_UNITS=1`` was then the units-kept mode, now the default). The
-first two used netlists whose one-read one-write arrays were tiled from
-``fakeregfile_128x64`` macros, and in both the router gave up with 886 and
-1,545 violations left, almost all on M4 within 1.5 um of the pin edge of such
-a macro. That macro's M4 supply wires end 0.024 um from its pins, where those
-of ``fakeregfile_64x64`` and ``fakeregfile_32x46`` end 0.072 um from theirs,
-so the RAM wrapper no longer uses it (``doc/synthesis.rst`` section 3.1). The
-third run was stopped after the clock tree, which left -134.7 ps on the
-port-to-port path from ``i_rst_n`` to ``o_m_axi_rready``, and the ready
-outputs and the interrupt now come from flip-flops. The fourth run, on the
-RTL before the changes of this revision, passed (+95.4 ps setup at WC,
-+4.0 ps hold at BC, no router violation), but its flat netlist could not be
-proved (section 3.1). A units-kept run of that RTL also passed, but layout
-left unit port bits undriven, so only 6 of its 27 modules were proved.
+Every port delay is taken from the clock pin of ``u_regs.slverr_r``
+(section 2.1). On the worst path at WC the clock reaches that pin 684.9 ps
+after ``i_clk`` at the launch edge and 647.0 ps after it at the capture edge,
+so the input's data leaves 684.9 ps late and the output's is required
+647.0 ps late, as the far side's clock tree would take them. No path from an input to a register, nor from a
+register to an output, is among the five worst of either corner.
 
 3 Equivalence
 =============
@@ -253,10 +215,7 @@ left unit port bits undriven, so only 6 of its 27 modules were proved.
 ----------
 
 The flat netlist of ``make synth-reduced`` is too large to be proved in one
-piece. Two checks of it against the RTL (730,160 cells at revision 789ed7f,
-with budgets of 3,600 s and 1,380 s and about 10 GB of memory) ended without
-an answer and without a difference. ``make equiv`` therefore proves the
-design unit by unit.
+piece, so ``make equiv`` proves the design unit by unit.
 
 The target first synthesizes the reduced build again, with the script,
 libraries, constraints and settings of ``make synth-reduced`` and one change.
@@ -264,9 +223,8 @@ Every child of ``vtnr_top`` and the children of ``vtnr_composer``,
 ``vtnr_composer_refine``, ``vtnr_input`` and ``vtnr_coarse`` (``EQ_SPLIT``)
 are kept as modules
 with the names and ports of their sources, and no logic is optimised across
-their borders. These three units are split further because, as whole units,
-they gave no answer within budgets of 1,800 s (``vtnr_composer``) and
-4,800 s. The FIFO wrapper appears with many parameter sets and stays inside
+their borders. These four units are split further because, as whole units,
+they gave no answer within the budget of a job. The FIFO wrapper appears with many parameter sets and stays inside
 its parents (``EQ_INLINE``). The SAD array is kept in both
 ``vtnr_composer_refine`` and ``vtnr_fine``, with different tag widths, and
 is proved once for each. A unit kept with several parameter sets gets a
@@ -278,8 +236,7 @@ starts, each array is synthesized again on its own with the tag width of its
 instance, the cell choice and design rules of the reduced build and a
 constraint on the clock alone, and the intermediate stages of that run are
 given to the checker. The hints only guide the search, and the job still
-passes only on a proof. Without them neither array gave an answer within
-3,360 s.
+passes only on a proof. Without them neither array gave an answer.
 
 Each module of this netlist is then proved against a reference of the same
 module, written from the RTL with the defines of the reduced build, in which
@@ -319,107 +276,83 @@ through a child module, and fails the target for any other net without a
 driver. No cell sees a changed value, and no wire of the layout changes,
 because these pins have no cell behind them. Every restored net is printed. The flat netlist of
 ``make synth-reduced`` is not laid out by default and is not proved. The
-kept borders give the units netlist about 7% more cells and 4% more area than
-the flat one, because registers and logic that are equal on both sides of a
+kept borders give the units netlist more cells and area than the flat one,
+because registers and logic that are equal on both sides of a
 border are no longer shared.
 
 3.3 Results
 -----------
 
 The table below gives the result of each module of the synthesized netlist of
-section 1 and of the routed netlist of section 2.2. That netlist was
-synthesized with ``vtnr_coarse`` kept whole, before it was added to
-``EQ_SPLIT``. Both netlists were proved in the work tree of this RTL, each
-module against the same reference, each job on one thread with a budget of
-4,800 s and 5 GB. The synthesized netlist ran two jobs at a time
-(``EQ_JOBS``). The routed netlist ran in three calls of ``make equiv
-EQ_NETLIST=...`` with ``EQ_ONLY``, one job at a time in two calls and two in
-the third, with the jobs of ``vtnr_coarse`` left out. The two SAD arrays ran
-with hints, whose synthesis is left out of the wall times. The machine ran
-other jobs at the same time, so the wall times vary with its load.
+section 1 (``make equiv``) and of the routed netlist of section 2.2 (``make
+equiv EQ_NETLIST=...``), both proved in the work tree of this build, each
+module against the same reference, with a budget of 4,800 s and 5 GB a job.
+The synthesized netlist ran two jobs at a time on two threads each, and the
+routed one two jobs at a time on one thread each (``EQ_JOBS`` and
+``EQ_THREADS``). The two SAD arrays ran with hints, whose synthesis is left
+out of the wall times. The machine ran other jobs at the same time, so the
+wall times vary with its load.
 
 ============================== ======= =========== ======= ============ ========== =======
 Module                         Cells   Synthesized Time    Routed cells Routed     Time
 ============================== ======= =========== ======= ============ ========== =======
-``vtnr_cache``                 210,532 equivalent  274 s   224,359      equivalent 213 s
-``vtnr_composer_refine``       197,418 equivalent  483 s   213,575      equivalent 674 s
-``vtnr_coarse``                124,294 no answer   2,792 s              not run
-``vtnr_fine``                  113,636 equivalent  160 s   126,026      equivalent 150 s
-``vtnr_sad_array`` (fine)      45,989  equivalent  211 s   48,144       equivalent 156 s
-``vtnr_sad_array`` (refine)    45,949  equivalent  283 s   48,600       equivalent 186 s
-``vtnr_warp``                  31,245  equivalent  72 s    39,465       equivalent 67 s
-``vtnr_input_dec``             22,912  equivalent  34 s    23,798       equivalent 24 s
-``vtnr_filter``                17,741  equivalent  24 s    19,007       equivalent 18 s
-``vtnr_input_bsum``            17,714  equivalent  16 s    18,374       equivalent 25 s
-``vtnr_dma``                   17,333  equivalent  37 s    19,246       equivalent 34 s
-``vtnr_seq``                   14,738  equivalent  23 s    15,654       equivalent 15 s
-``vtnr_composer_load``         11,366  equivalent  18 s    12,429       equivalent 9 s
-``vtnr_spatial``               10,691  equivalent  31 s    12,090       equivalent 22 s
-``vtnr_composer``              10,446  equivalent  21 s    13,112       equivalent 9 s
-``vtnr_field_join``            9,873   equivalent  13 s    10,436       equivalent 8 s
-``vtnr_stats``                 8,786   equivalent  35 s    9,069        equivalent 33 s
-``vtnr_confidence``            8,578   equivalent  15 s    9,526        equivalent 8 s
-``vtnr_input``                 8,114   equivalent  106 s   8,691        no answer  2,027 s
-``vtnr_field_writer``          6,296   equivalent  10 s    7,088        equivalent 7 s
-``vtnr_writeout``              6,261   equivalent  36 s    6,902        equivalent 28 s
-``vtnr_emitter``               5,875   equivalent  13 s    6,191        equivalent 8 s
-``vtnr_composer_front``        4,442   equivalent  6 s     4,799        equivalent 6 s
-``vtnr_composer_band``         3,199   equivalent  3 s     4,142        equivalent 3 s
-``vtnr_linebuf``               3,107   equivalent  8 s     3,978        equivalent 10 s
-``vtnr_regs``                  1,467   equivalent  3 s     1,568        equivalent 2 s
-``vtnr_input_slice``           169     equivalent  2 s     192          equivalent 2 s
-``vtnr_top``                   20      equivalent  2 s     4,574        equivalent 3 s
+``vtnr_cache``                 210,532 equivalent  75 s    227,532      equivalent 155 s
+``vtnr_composer_refine``       197,418 equivalent  76 s    208,762      equivalent 389 s
+``vtnr_fine``                  113,636 equivalent  27 s    128,093      equivalent 184 s
+``vtnr_coarse_search``         48,026  equivalent  37 s    57,624       equivalent 121 s
+``vtnr_sad_array`` (fine)      45,989  equivalent  26 s    48,517       equivalent 124 s
+``vtnr_sad_array`` (refine)    45,949  equivalent  24 s    48,560       equivalent 112 s
+``vtnr_coarse_select``         36,254  equivalent  10 s    38,893       equivalent 34 s
+``vtnr_warp``                  30,894  equivalent  14 s    39,066       equivalent 47 s
+``vtnr_coarse_load``           29,002  equivalent  6 s     33,581       equivalent 25 s
+``vtnr_input_dec``             22,912  equivalent  5 s     24,997       equivalent 17 s
+``vtnr_input_bsum``            17,714  equivalent  4 s     18,482       equivalent 15 s
+``vtnr_filter``                17,677  equivalent  22 s    19,839       equivalent 184 s
+``vtnr_dma``                   17,326  equivalent  5 s     20,999       equivalent 21 s
+``vtnr_seq``                   14,758  equivalent  4 s     16,584       equivalent 15 s
+``vtnr_composer_load``         11,366  equivalent  3 s     12,328       equivalent 8 s
+``vtnr_spatial``               10,691  equivalent  10 s    12,109       equivalent 21 s
+``vtnr_composer``              10,446  equivalent  3 s     14,233       equivalent 8 s
+``vtnr_coarse_result``         10,026  equivalent  3 s     10,903       equivalent 9 s
+``vtnr_field_join``            9,873   equivalent  1 s     10,480       equivalent 6 s
+``vtnr_stats``                 8,786   equivalent  4 s     9,115        equivalent 13 s
+``vtnr_confidence``            8,578   equivalent  2 s     10,552       equivalent 6 s
+``vtnr_input``                 8,109   no answer   3,715 s 8,756        no answer  3,805 s
+``vtnr_field_writer``          6,296   equivalent  2 s     7,278        equivalent 3 s
+``vtnr_writeout``              6,261   equivalent  6 s     7,163        equivalent 13 s
+``vtnr_emitter``               5,875   equivalent  2 s     6,189        equivalent 4 s
+``vtnr_coarse_surface``        5,573   equivalent  1 s     5,955        equivalent 2 s
+``vtnr_composer_front``        4,442   equivalent  2 s     4,746        equivalent 3 s
+``vtnr_composer_band``         3,199   equivalent  1 s     4,278        equivalent 2 s
+``vtnr_linebuf``               3,107   equivalent  2 s     4,012        equivalent 5 s
+``vtnr_coarse``                2,507   equivalent  1 s     2,811        equivalent 2 s
+``vtnr_regs``                  1,466   equivalent  0 s     1,602        equivalent 1 s
+``vtnr_input_slice``           169     equivalent  0 s     196          equivalent 1 s
+``vtnr_top``                   20      equivalent  0 s     6,054        equivalent 2 s
 ============================== ======= =========== ======= ============ ========== =======
 
-``vtnr_coarse`` gave no answer as one unit. Its job was stopped after 2,792 s
-to free memory for the layout, and a second job with hints of its own
-(``EQ_HINT_UNITS``) gave no answer in 3,139 s and was stopped as well, so
-``make equiv`` fails on this netlist with 27 of 28 modules proved. On the
-routed netlist 26 modules are proved. The job of ``vtnr_input`` gave no answer
-in 2,027 s, where the synthesized one took 106 s, and was then stopped. Before
-the proof of the routed netlist, 37 top-level nets without a driver were
-connected again (section 3.2). Every one carries a bit of the context table
-that 9 or 10 units do not read, and every one was driven by the sequencer's
-output in the netlist that was laid out.
+``make equiv`` proved 32 of the 33 modules of the synthesized netlist, the six
+modules of ``vtnr_coarse`` among them. Its job of ``vtnr_input`` had no
+answer after 3,009 s and was stopped to free the cores for the routed
+proofs. A second job on the same netlist, by ``make equiv`` with that netlist
+as ``EQ_NETLIST``, ``EQ_ONLY=vtnr_input`` and ``EQ_HINT_UNITS=vtnr_input``,
+ended without an answer when its search had used its share of the budget,
+after 3,715 s (the time in the table). Its hints were not used, because the
+hint synthesis flattens the three child modules that are black boxes in the
+job. The checker found no relation between the registers of the netlist and
+of the reference, and left 1,051 output bits undecided, the first of them
+``o_lb_req[101]``. A job outside the target with the same inputs and
+registers that no reset sets allowed any value chosen after the reset also
+gave no answer, in 1,689 s. On the routed netlist ``make equiv
+EQ_NETLIST=...`` proved 32 of the 33 modules, and its job of ``vtnr_input``,
+with the same unused hints, ended without an answer after 3,805 s in the
+same way.
 
-The reduced build was then synthesized again with ``vtnr_coarse`` in
-``EQ_SPLIT`` (``make equiv EQ_SPLIT=...``), and the six modules of the coarse
-estimator in that netlist were proved, two jobs at a time. The table below
-gives them. This netlist has not been laid out, and its other modules were
-not proved, apart from ``vtnr_top``.
-
-============================== ======= =========== =======
-Module                         Cells   Result      Time
-============================== ======= =========== =======
-``vtnr_coarse_search``         48,026  equivalent  200 s
-``vtnr_coarse_select``         36,254  equivalent  58 s
-``vtnr_coarse_load``           29,002  equivalent  45 s
-``vtnr_coarse_result``         10,026  equivalent  15 s
-``vtnr_coarse_surface``        5,573   equivalent  4 s
-``vtnr_coarse``                2,507   equivalent  4 s
-============================== ======= =========== =======
-
-In release 1.1 every module of both netlists was proved (28 of 28), after 17
-top-level nets of the routed netlist were connected again. Sixteen carried
-bits of the context table and one bit 255 of the DMA's read data.
-
-In release 1.0 the routed netlist was proved after 24 top-level nets without
-a driver were connected again (section 3.2). Four carried bits 50, 54, 55 and
-63 of the DMA's read data, which the composer does not read, and twenty
-carried bits of the context table, each of which four to nine units do not
-read.
-
-Three earlier runs of release 1.0 were refused for ``vtnr_top``, and two
-of them for units as well. In the first, bit 260 of the decimator's current-line output
-had lost its tie and buffer, so ``vtnr_input_dec``, ``vtnr_input`` and
-``vtnr_top`` were refused (24 of 27 proved). In the second, the output
-``o_commit_refused`` of ``vtnr_seq`` had no driver. Its only reader outside
-the unit is an assertion of ``vtnr_regs``, which synthesis leaves out, and
-after its driver was released at the end of the floorplan, repair
-disconnected the port (25 of 27). In the third, a net that feeds four units
-had no driver (26 of 27), and the repeat of that run described in section 2.2
-traced such nets to the placer's copies of context-table drivers. The drivers of section 2.1 that stay held, and the settings that
-keep the placer's repairs and gate copies out, come from these runs.
+Before the proof of the routed netlist, 19 top-level nets without a driver
+were connected again (section 3.2). Thirteen carry bits of the DMA's read
+data that the composer does not read, and six carry bits of the context
+table, each of which four to ten units do not read. Every one was driven by
+the output of ``vtnr_dma`` or ``vtnr_seq`` in the netlist that was laid out.
 
 4 Gate-Level Tests
 ==================
@@ -453,50 +386,41 @@ error, and the check passes.
 
 The table below gives the three tests of the default ``GATE_TESTS`` list,
 run by ``make gate`` on the routed netlist of section 2.2
-(``GATE_NETLIST``) in the work tree of this RTL, and ``top_smoke``, run on
-the synthesized netlist of section 1 to try the target before layout ended.
-Each test ran in a call of its own on one thread, the three routed tests at
-the same time.
+(``GATE_NETLIST``), and ``top_smoke``, run by ``make gate`` on the
+synthesized netlist of section 1, all in the work tree of this build. Each
+test ran in a call of its own on one thread, the three routed tests at the
+same time.
 
 =============================== =========== ====== ============================== ========= ==========
 Test                            Netlist     Result Figures                        Edges     Wall time
                                                                                   checked
 =============================== =========== ====== ============================== ========= ==========
-``top_motion_accuracy_b16``     routed      fail   128x96, 11 frames, 87.1% of    145,347   2,027 s
+``top_motion_accuracy_b16``     routed      fail   128x96, 11 frames, 87.1% of    145,347   4,175 s
                                                    350 blocks within a quarter
                                                    pixel (target 95%)
-``top_random_s11``              routed      pass   232x72 and 107x73, filter on,  145,801   2,145 s
+``top_random_s11``              routed      pass   232x72 and 107x73, filter on,  145,801   3,058 s
                                                    8 frames
-``top_motion_read_error_b16``   routed      pass   96x96, read errors in frames   122,642   1,472 s
+``top_motion_read_error_b16``   routed      pass   96x96, read errors in frames   122,642   3,462 s
                                                    5 to 7, 9 frames
-``top_smoke``                   synthesized pass   64x64, 5 frames                38,238    456 s
+``top_smoke``                   synthesized pass   64x64, 5 frames                38,238    305 s
 =============================== =========== ====== ============================== ========= ==========
 
 Every frame of every test matched the reference model, and the check of
-section 4.1 found every control output known at every edge after reset.
-``top_motion_accuracy_b16`` misses only its accuracy target. A run of the RTL
-in the same simulator, with the same seed and the reduced build's defines,
-gives the same 87.1% with all 11 frames matching the model, so the netlist
-acts as the RTL does. In that run the model's own vectors put 305 of the 350
-blocks within a quarter pixel. The test was not run on the synthesized
-netlist.
-
-In release 1.1 the three default tests passed on the routed netlist, with
-``top_motion_accuracy_b16`` at 96.9%.
+section 4.1 found every control output known at every edge after reset, in
+all four tests. ``top_motion_accuracy_b16`` misses only its accuracy target:
+87.1% of its 350 textured blocks are within a quarter pixel, against 95%.
+The test was not run on the synthesized netlist.
 
 5 Known Issues and Limits
 =========================
 
 The list below gives the open issues and limits of these targets.
 
-* ``vtnr_coarse`` is not proved on the netlist that was laid out, nor on the
-  routed one, because as one unit it gave no answer (section 3.3). Its six
-  modules were proved in a netlist synthesized with it in ``EQ_SPLIT``, which
-  has not been laid out. The next layout must be of such a netlist.
-* ``vtnr_input`` is not proved on the routed netlist. Its job gave no answer
-  in 2,027 s and was stopped, where the synthesized module was proved in
-  106 s (section 3.3). In release 1.1 both took 11 s.
-* The routed netlist is proved with 37 top-level connections to unit input
+* ``vtnr_input`` is not proved on the synthesized netlist nor on the routed
+  one: each job ended without an answer (3,715 s and 3,805 s), the checker
+  finding no relation between the registers (section 3.3). Every other
+  module of both netlists, the six of ``vtnr_coarse`` among them, is proved.
+* The routed netlist is proved with 19 top-level connections to unit input
   bits that no cell reads restored first (sections 3.2 and 3.3). The router
   writes these nets without a driver, and the proof covers the netlist with
   them connected as in the netlist that was laid out.
@@ -505,34 +429,27 @@ The list below gives the open issues and limits of these targets.
   could win.
 * The layout is of the reduced build. The full build (478 macros) has not
   been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
-* The worst setup paths are combinational paths between ports, the APB read
-  data from the select and enable inputs, and the reset's paths to the
-  valid outputs and ``o_s_axis_tready``. They depend on where the pins are
-  placed, and the pin placer does not keep the APB pins together. In the run
-  of release 1.1 three read data bits were placed on the far edge of the
-  die, and their path, which missed by 356.0 ps by the global route's
-  parasitics after repair, met by 19.3 ps after extraction. In the run of
-  this RTL the reset's path to ``o_m_axis_tvalid`` is the worst
-  (+197.5 ps at WC, section 2.3). The next run may place the pins worse. Keeping the APB pins in one group at pin placement
-  (``layout/pins.tcl``) has not been tried.
-* The minimum port delays are taken from the clock pin of
-  ``u_regs.slverr_r``, which stands for the far side's clock. A port whose
-  far flip-flop is clocked earlier than this pin is checked optimistically
-  for hold. The maximum delays are given from ``i_clk``, so input paths are
-  timed with the insertion delay (about 530 ps to 580 ps at WC) as extra
-  margin and output paths without it.
+* The worst setup paths are the reset's paths to the valid outputs and
+  ``o_s_axis_tready``, which pass between ports under the 20% of the period
+  that the port budget leaves them (section 2.3). Such paths depend on where
+  the pins are placed, and the pin placer does not keep related pins
+  together. Keeping the APB pins, or the reset and the valid outputs, in one
+  group at pin placement (``layout/pins.tcl``) has not been tried.
+* Every port delay is taken from the clock pin of ``u_regs.slverr_r``, which
+  stands for the far side's clock. Where a far flip-flop is clocked earlier
+  than this pin, the hold checks of its inputs and the setup checks of its
+  outputs are optimistic, and where it is clocked later, the setup checks of
+  its inputs and the hold checks of its outputs.
 * The drivers of constant unit port bits, and of bits that no logic outside
   the unit reads, are held through layout, so they are never sized.
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
-* Detailed routing of the reduced netlist needs about 13 GB, and global
-  placement about 9 GB. The first call of ``make pnr`` on this RTL was ended
-  by the kernel's out-of-memory killer while other jobs shared the machine
-  (section 2.2).
-* ``top_motion_accuracy_b16`` fails its accuracy target in the four-state
-  simulator (87.1% against 95%) on the routed netlist and on the RTL alike,
-  with every frame matching the model (section 4.2). In release 1.1 it
-  passed on the routed netlist (96.9%).
+* Detailed routing of the reduced netlist peaks at 13.1 GB, and global
+  placement and global route at about 10 GB (section 2.2), so the layout
+  needs most of a machine of 24 GB.
+* ``top_motion_accuracy_b16`` fails its accuracy target on the routed
+  netlist (87.1% against 95%), with every frame matching the reference model
+  (section 4.2). The two other default tests pass on it.
 * The gate-level runs are without timing. The macro views return the RAM
   models' data, so they do not show the undefined read data that the real
   macros give after an idle cycle.

@@ -76,8 +76,9 @@ one-read one-write array cannot be made from one-port macros, so it uses
 ``fakeregfile_64x64`` or ``fakeregfile_32x46``, which have a read and a write
 port, with the write mask tied high and both port clocks on ``i_clk``. The
 platform's ``fakeregfile_128x64`` is not used. Its M4 supply wires end
-0.024 um from its M4 pins, and the router left hundreds of spacing faults at
-those pins in two layout runs (``doc/layout.rst`` section 2.2).
+0.024 um from its M4 pins, where those of ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` end 0.072 um from theirs, and the router could not
+clear the spacing faults at those pins.
 
 The read is registered inside the macro, as in the model. The row of a deep
 array is decoded from the upper address bits into the chip enables, and the
@@ -206,9 +207,9 @@ Wall time                          739 s
 
 The four failing endpoints are in the sequencer, from ``frame_count_r`` to
 ``list_len_r``. The estimate names the reset's path to ``o_m_axi_wvalid`` as
-its latest. The netlist of ``make equiv``, which keeps the units, gives the
-same sequencer path at -490.2 ps unbuffered, and layout meets it
-(``doc/layout.rst`` sections 1 and 2.3).
+its latest. The netlist of ``make equiv``, which keeps the units and is the
+one laid out, is described with its layout in ``doc/layout.rst`` sections 1
+and 2.
 
 Synthesis writes the same netlist for the same RTL at any thread count. Two
 runs of the RTL of release 1.0, one of them by ``make synth``, wrote
@@ -320,9 +321,8 @@ unbuffered results of one run do not bound those of another.
   which the reset is sampled. The estimate names the path from ``i_rst_n``
   to ``o_m_axis_tvalid`` as its latest (+6.5 ps). After the port buffer it
   passes a reset inverter of 15 loads and four gates of the spatial filter's
-  output select. Layout meets the paths to ``o_s_axis_tready`` and
-  ``o_m_axis_tvalid`` with +66.1 ps and +68.7 ps at WC
-  (``doc/layout.rst`` section 2.3).
+  output select. Layout meets these paths, which are its worst setup paths
+  at both corners (``doc/layout.rst`` section 2.3).
 * Hold is not checked by synthesis. The minimum delays are for layout.
 * Layout, equivalence and gate-level runs of the reduced netlist are
   described in ``doc/layout.rst``.
