@@ -236,6 +236,11 @@ not build by ``run.py --prune``.
 5 Results
 =========
 
+In the ``make mutants`` run of this build all 64 rows were run. 62 were
+killed, and m49 and m52 survived as waived. The rows ``m74`` to ``m77`` over
+the APB error flag and output lines are killed by ``top_apb_reset_phases``,
+three of them by the assertions of ``vtnr_regs``.
+
 The rows ``m60`` to ``m73`` of the coarse prediction and of compounding
 were run on their own with ``run.py --only`` on this RTL, and all 14 were
 killed, six by the assertions of the changed modules. m69 (the composer's
@@ -249,7 +254,7 @@ spatial filter's ``wr_row_r``, which is read only while ``wr_busy_r`` is set,
 and the start of frame that sets ``wr_busy_r`` loads it with zero. m59 (the
 input's line-ring check held true) survived ``input_inflight_b8`` and
 ``top_aw_hold``, where the in-flight limit binds first, and is killed by
-``top_slow_write`` (assertion ``a_ring_limit``), which its row now names. The
+``top_slow_write`` (assertion ``a_ring_limit``), which its row now names.
 The rows ``m02`` to ``m49`` were also run on this RTL with ``run.py
 --only``: every row but two was killed. m49 survived as waived, and m35 (the
 coarse band's busy branch inverted) now passed ``coarse_random_s1``, whose
