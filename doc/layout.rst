@@ -395,7 +395,7 @@ same time.
 Test                            Netlist     Result Figures                        Edges     Wall time
                                                                                   checked
 =============================== =========== ====== ============================== ========= ==========
-``top_motion_accuracy_b16``     routed      fail   128x96, 11 frames, 87.1% of    145,347   4,175 s
+``top_motion_accuracy_b16``     routed      pass   128x96, 11 frames, 98.6% of    145,351   2,458 s
                                                    350 blocks within a quarter
                                                    pixel (target 95%)
 ``top_random_s11``              routed      pass   232x72 and 107x73, filter on,  145,801   3,058 s
@@ -407,9 +407,11 @@ Test                            Netlist     Result Figures                      
 
 Every frame of every test matched the reference model, and the check of
 section 4.1 found every control output known at every edge after reset, in
-all four tests. ``top_motion_accuracy_b16`` misses only its accuracy target:
-87.1% of its 350 textured blocks are within a quarter pixel, against 95%.
-The test was not run on the synthesized netlist.
+all four tests. ``top_motion_accuracy_b16`` ran with the testbench whose
+accuracy phantom is built from fixed draws, so it gives the same frames in
+both simulators. ``top_random_s11`` and ``top_motion_read_error_b16`` ran
+with the testbench before that change, which touches only that phantom.
+``top_motion_accuracy_b16`` was not run on the synthesized netlist.
 
 5 Known Issues and Limits
 =========================
@@ -447,9 +449,6 @@ The list below gives the open issues and limits of these targets.
 * Detailed routing of the reduced netlist peaks at 13.1 GB, and global
   placement and global route at about 10 GB (section 2.2), so the layout
   needs most of a machine of 24 GB.
-* ``top_motion_accuracy_b16`` fails its accuracy target on the routed
-  netlist (87.1% against 95%), with every frame matching the reference model
-  (section 4.2). The two other default tests pass on it.
 * The gate-level runs are without timing. The macro views return the RAM
   models' data, so they do not show the undefined read data that the real
   macros give after an idle cycle.
