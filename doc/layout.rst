@@ -388,8 +388,7 @@ The table below gives the three tests of the default ``GATE_TESTS`` list,
 run by ``make gate`` on the routed netlist of section 2.2
 (``GATE_NETLIST``), and ``top_smoke``, run by ``make gate`` on the
 synthesized netlist of section 1, all in the work tree of this build. Each
-test ran in a call of its own on one thread, the three routed tests at the
-same time.
+test ran in a call of its own on one thread.
 
 =============================== =========== ====== ============================== ========= ==========
 Test                            Netlist     Result Figures                        Edges     Wall time
