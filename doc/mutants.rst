@@ -126,8 +126,8 @@ m68, m69  ``vtnr_composer_load.sv``, ``--lines 335:400`` (offsets)     ``compose
                                                                        ``composer_level_k1``
 m70, m71  ``vtnr_seq.sv``, ``--lines 253:520`` (steered sequence)      ``seq_angles_random_s51``
 m72, m73  ``vtnr_median.sv``, ``--lines 116:328`` (mean path)          ``median_mixed_s47``
-m74, m75  ``vtnr_regs.sv``, ``--lines 264:268`` (APB outputs)         ``top_apb_reset_phases``
-m76, m77  ``vtnr_regs.sv``, ``--lines 250:254`` (APB error flag)      ``top_apb_reset_phases``
+m74, m75  ``vtnr_regs.sv``, ``--lines 264:268`` (APB outputs)          ``top_apb_reset_phases``
+m76, m77  ``vtnr_regs.sv``, ``--lines 250:254`` (APB error flag)       ``top_apb_reset_phases``
 ========= ============================================================ =========================
 
 3 Table
