@@ -22,7 +22,7 @@ GATE_TIMEOUT ?= 7200
 define GATE_CMD
 	@test -n "$$FLOW_HOME" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@command -v poppy > /dev/null || { echo "gate: poppy is not on PATH"; exit 1; }
-	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make equiv"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, run make equiv or make pnr"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@grep -q '^-f rtl/vtnr.f$$' $(GATE_ROOT)/dv/tb/tb.f || { echo "gate: dv/tb/tb.f no longer reads rtl/vtnr.f"; exit 1; }
 	@{ printf '+define+%s\n' $(DEFINES_reduced) VTNR_GATE_LEVEL; \

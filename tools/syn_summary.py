@@ -4,7 +4,9 @@
 # =============================================================================
 """Read the reports of tools/synth.tcl and print the figures of doc/synthesis.rst.
 
-Exits 1 when a report is missing, a line cannot be read, or a figure is absent.
+Exits 1 when a report is missing, a line cannot be read, a figure is absent,
+or the layout estimate of FLOW-040 misses the stated clock or is taken at
+another one.
 """
 
 import collections
@@ -21,6 +23,9 @@ ESTIMATE_RE = re.compile(
     r"the clock of ([0-9.]+) ps is (met with|missed by) ([0-9.]+) ps"
 )
 ENDPOINT_LIMIT = 100000
+
+# stated clock, 320 MHz
+CLOCK_PERIOD_PS = 3125.0
 
 
 def fail(message):
@@ -69,6 +74,7 @@ def main():
             estimate = match
     if estimate is None:
         fail("synth.log has no FLOW-040 note")
+    estimate_period = float(estimate.group(4))
     estimate_slack = float(estimate.group(6))
     if estimate.group(5) == "missed by":
         estimate_slack = -estimate_slack
@@ -130,6 +136,17 @@ def main():
     for (start_unit, end_unit), paths in ranked:
         slack, start, end = min(paths)
         print(f"{start_unit:<16} {end_unit:<16} {len(paths):>9} {slack:>9.1f}  {start} -> {end}")
+
+    # Targets
+    missed = []
+    if abs(estimate_period - CLOCK_PERIOD_PS) > 0.01:
+        missed.append(f"the estimate is taken at a clock of {estimate_period:g} ps, not {CLOCK_PERIOD_PS:g} ps")
+    if estimate_slack < 0:
+        missed.append(f"the estimate misses the clock by {-estimate_slack:.1f} ps")
+    for reason in missed:
+        print(f"syn_summary: target missed, {reason}", file=sys.stderr)
+    if missed:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
