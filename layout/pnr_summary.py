@@ -1,14 +1,14 @@
 #!/usr/bin/env python3
 # =============================================================================
-# pnr_summary.py : figures of a layout run from the flow's reports
+# pnr_summary.py : figures and checks of a layout run
 # =============================================================================
 """Print the routed figures of doc/layout.rst from the reports of make pnr.
 
-Exits 1 when a report or a figure is missing, a line cannot be read, the
-final timing was not taken from extracted parasitics, or a target is missed
-(a negative worst slack at either corner, or a router violation).
+Exits 1 when a target of doc/layout.rst section 2.1 is missed, or when a
+report, figure or line that a check needs is missing or cannot be read.
 """
 
+import argparse
 import json
 import re
 import sys
@@ -20,6 +20,10 @@ VARIANT = "base"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 PATH_COUNT = 5
+
+# stated clock, 320 MHz
+CLOCK_PORT = "i_clk"
+CLOCK_PERIOD_PS = 3125.0
 
 STARTPOINT_RE = re.compile(r"^Startpoint: (\S+)")
 ENDPOINT_RE = re.compile(r"^Endpoint: (\S+)")
@@ -41,13 +45,40 @@ FINISH_KEYS = {
     "hold_tns_ps": "finish__timing__hold__tns",
     "setup_violations": "finish__timing__drv__setup_violation_count",
     "hold_violations": "finish__timing__drv__hold_violation_count",
+    "max_slew_violations": "finish__timing__drv__max_slew",
+    "max_cap_violations": "finish__timing__drv__max_cap",
+    "design_nets": "finish__design__nets",
 }
 ROUTE_DRC_KEY = "detailedroute__route__drc_errors"
+ROUTE_KEYS = {
+    "routed_nets": "detailedroute__route__net",
+    "routed_special_nets": "detailedroute__route__net__special",
+    "route_violations_not_counted": "detailedroute__route__drc_errors_not_counted",
+    "antenna_nets": "detailedroute__antenna__violating__nets",
+    "antenna_pins": "detailedroute__antenna__violating__pins",
+}
+ANTENNA_NETS_RE = re.compile(r"ANT-0002\] Found (\d+) net violations")
+ANTENNA_PINS_RE = re.compile(r"ANT-0001\] Found (\d+) pin violations")
 HOLD_BUFFER_KEYS = {
     "hold_buffers_cts": ("4_1_cts.json", "cts__design__instance__count__hold_buffer"),
     "hold_buffers_global_route": ("5_1_grt.json", "globalroute__design__instance__count__hold_buffer"),
 }
 ESTIMATE_LINE = "Falling back to global route-based estimates"
+
+# Constraints
+SDC_DELAY_RE = re.compile(r"^set_(input|output)_delay\s+(-?[0-9.]+)\s+(.*?)\s*\[get_ports \{([^}]*)\}\]\s*$")
+SDC_EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+                  "set_clock_groups", "set_disable_timing", "set_case_analysis")
+
+# Netlists
+RTL_UNIT_RE = re.compile(r"^\s*(vtnr_\w+)\s+(u_\w+)\s*\(")
+RTL_UNIT_PARAMETERS_RE = re.compile(r"^\s*(vtnr_\w+)\s*#\s*\(")
+RTL_UNIT_NAME_RE = re.compile(r"^\s*\)\s*(u_\w+)\s*\(")
+MODULE_RE = re.compile(r"^module\s+([\w$]+)")
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([\w$]+)\s*;")
+INSTANCE_RE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+NOT_INSTANCES = {"module", "input", "output", "inout", "wire", "assign", "reg", "supply0", "supply1",
+                 "tri", "endmodule"}
 
 
 def fail(message):
@@ -92,12 +123,166 @@ def read_paths(path):
     return list(zip(slacks, starts, ends))
 
 
+def unrouted_nets(path):
+    """Nets of the DEF with two connections or more and no wire."""
+    declared, count, unrouted = None, 0, []
+    name, connections, header, wired = None, 0, False, False
+    with path.open() as lines:
+        for line in lines:
+            if declared is None:
+                if line.startswith("NETS "):
+                    declared = int(line.split()[1])
+                continue
+            if line.startswith("END NETS"):
+                break
+            text = line.strip()
+            if text.startswith("- "):
+                name = text.split()[1]
+                text = text.split(None, 2)[2] if len(text.split()) > 2 else ""
+                count, connections, header, wired = count + 1, 0, True, False
+            if header:
+                connections += text.split("+", 1)[0].count("(")
+                header = "+" not in text and not text.endswith(";")
+            if any(f"+ {kind}" in text for kind in ("ROUTED", "FIXED", "COVER")):
+                wired = True
+            if text.endswith(";") and connections >= 2 and not wired:
+                unrouted.append(name)
+        else:
+            fail(f"{path} has no complete NETS section")
+    if count != declared:
+        fail(f"{path} declares {declared} nets and holds {count}")
+    return count, unrouted
+
+
+def read_netlist(path):
+    """Ports of each module, and the master and name of each instance."""
+    ports, instances = {}, {}
+    module = None
+    for line in read_text(path).splitlines():
+        match = MODULE_RE.match(line)
+        if match:
+            module = match.group(1)
+            ports[module], instances[module] = [], []
+            continue
+        if module is None:
+            continue
+        if line.startswith("endmodule"):
+            module = None
+            continue
+        match = PORT_RE.match(line)
+        if match:
+            direction, high, low, name = match.groups()
+            if high is None:
+                ports[module].append((direction, name))
+            else:
+                step = 1 if int(low) <= int(high) else -1
+                for bit in range(int(low), int(high) + step, step):
+                    ports[module].append((direction, f"{name}[{bit}]"))
+            continue
+        match = INSTANCE_RE.match(line)
+        if match and match.group(1) not in NOT_INSTANCES:
+            instances[module].append((match.group(1), match.group(2)))
+    if not ports:
+        fail(f"{path} holds no module")
+    return ports, instances
+
+
+def cell_counts(instances):
+    """Leaf cells under each module, its child modules included."""
+    counts = {}
+
+    def count(module):
+        if module not in counts:
+            counts[module] = sum(count(master) if master in instances else 1
+                                 for master, _ in instances[module])
+        return counts[module]
+
+    for module in instances:
+        count(module)
+    return counts
+
+
+def read_rtl_units(path):
+    """Module and instance name of each unit that the RTL top places."""
+    units = []
+    waiting = None
+    for line in read_text(path).splitlines():
+        match = RTL_UNIT_RE.match(line)
+        if match:
+            units.append((match.group(1), match.group(2)))
+            continue
+        match = RTL_UNIT_PARAMETERS_RE.match(line)
+        if match:
+            waiting = match.group(1)
+            continue
+        match = RTL_UNIT_NAME_RE.match(line)
+        if match and waiting:
+            units.append((waiting, match.group(1)))
+            waiting = None
+    if not units or waiting:
+        fail(f"{path}: cannot read the units that it places")
+    return units
+
+
+def read_constraints(path):
+    """Clocks, port delays, their clocks and timing exceptions of a written SDC file."""
+    clocks, delays, delay_clocks, exceptions = [], {}, set(), []
+    for line in read_text(path).splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        command = line.split()[0]
+        if command == "create_clock":
+            name = re.search(r"-name\s+(\S+)", line)
+            period = re.search(r"-period\s+([0-9.]+)", line)
+            source = re.search(r"\[get_ports \{?([^}\]\s]+)\}?\]\s*$", line)
+            if not (name and period and source):
+                fail(f"{path}: cannot read '{line}'")
+            clocks.append((name.group(1), float(period.group(1)), source.group(1)))
+        elif command in ("set_input_delay", "set_output_delay"):
+            match = SDC_DELAY_RE.match(line)
+            if not match:
+                fail(f"{path}: cannot read '{line}'")
+            kind, value, options, names = match.groups()
+            options = options.split()
+            clock = re.search(r"-clock \[get_clocks \{(\S+)\}\]", match.group(3))
+            if not clock:
+                fail(f"{path}: no clock in '{line}'")
+            delay_clocks.add(clock.group(1))
+            limits = [limit for limit in ("min", "max") if f"-{limit}" in options]
+            edges = [edge for edge in ("rise", "fall") if f"-{edge}" in options] or ["rise", "fall"]
+            for name in names.split():
+                for limit in limits or ["both"]:
+                    for edge in edges:
+                        delays.setdefault((kind, name), {}).setdefault(limit, set()).add((edge, float(value)))
+        elif command in SDC_EXCEPTIONS:
+            exceptions.append(line)
+    return clocks, delays, delay_clocks, exceptions
+
+
+def unexplained_exceptions(path):
+    """Timing exceptions of the layout's SDC with no comment just above them."""
+    found = []
+    previous = ""
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        text = line.strip()
+        if text.split()[:1] and text.split()[0] in SDC_EXCEPTIONS and not previous.startswith("#"):
+            found.append(f"{path}:{number}: {text}")
+        if text:
+            previous = text
+    return found
+
+
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: pnr_summary.py PNR_DIR")
-    work = Path(sys.argv[1])
-    logs = work / "logs" / PLATFORM / DESIGN / VARIANT
-    reports = work / "reports" / PLATFORM / DESIGN / VARIANT
+    parser = argparse.ArgumentParser(description="Figures and checks of a layout run")
+    parser.add_argument("work", type=Path, help="work folder of the flow")
+    parser.add_argument("--rtl-top", type=Path, required=True, help="RTL of the top module")
+    parser.add_argument("--sdc", type=Path, required=True, help="constraints given to the flow")
+    args = parser.parse_args()
+    logs = args.work / "logs" / PLATFORM / DESIGN / VARIANT
+    reports = args.work / "reports" / PLATFORM / DESIGN / VARIANT
+    results = args.work / "results" / PLATFORM / DESIGN / VARIANT
+    missed = []
 
     # Final metrics
     finish_path = logs / "6_report.json"
@@ -110,7 +295,6 @@ def main():
         values[name] = figure(read_metrics(path), key, path)
 
     # The final timing must come from extracted parasitics
-    results = work / "results" / PLATFORM / DESIGN / VARIANT
     read_text(results / "6_final.spef")
     report_log = logs / "6_report.log"
     if ESTIMATE_LINE in read_text(report_log):
@@ -118,7 +302,8 @@ def main():
 
     # Router violations, as counted by the router and as listed
     route_path = logs / "5_2_route.json"
-    drc_metric = figure(read_metrics(route_path), ROUTE_DRC_KEY, route_path)
+    route = read_metrics(route_path)
+    drc_metric = figure(route, ROUTE_DRC_KEY, route_path)
     drc_path = reports / "5_route_drc.rpt"
     drc_listed = 0
     if drc_path.is_file():
@@ -127,6 +312,36 @@ def main():
         fail(f"{drc_path} is missing while the router counts {drc_metric} violations")
     if drc_listed != drc_metric:
         fail(f"{drc_path} lists {drc_listed} violations, the router counts {drc_metric}")
+    if drc_metric != 0:
+        missed.append(f"the router left {drc_metric} violations")
+    for name, key in ROUTE_KEYS.items():
+        values[name] = figure(route, key, route_path)
+    if values["route_violations_not_counted"] != 0:
+        missed.append(f"the router left {values['route_violations_not_counted']} violations that it does not count")
+
+    # Every net routed. The router counts an unfinished connection as an open
+    # among its violations, and the final DEF must give wire to every net
+    # with two connections or more.
+    def_nets, unrouted = unrouted_nets(results / "6_final.def")
+    if values["routed_nets"] != def_nets \
+            or values["routed_nets"] + values["routed_special_nets"] != values["design_nets"]:
+        fail(f"the router took {values['routed_nets']} nets and {values['routed_special_nets']} supply nets, "
+             f"the final DEF holds {def_nets} nets and the design {values['design_nets']}")
+    if unrouted:
+        missed.append(f"{len(unrouted)} nets have no wire, first {unrouted[0]}")
+
+    # Antenna violations, as counted in the metrics and by the last check in the log
+    route_log = read_text(logs / "5_2_route.log")
+    antenna_nets = ANTENNA_NETS_RE.findall(route_log)
+    antenna_pins = ANTENNA_PINS_RE.findall(route_log)
+    if not antenna_nets or not antenna_pins:
+        fail(f"{logs / '5_2_route.log'} has no antenna check")
+    if (int(antenna_nets[-1]), int(antenna_pins[-1])) != (values["antenna_nets"], values["antenna_pins"]):
+        fail(f"the antenna check of {logs / '5_2_route.log'} does not agree with {route_path}")
+    if not (reports / "drt_antennas.log").is_file():
+        fail(f"{reports / 'drt_antennas.log'} is missing")
+    if values["antenna_nets"] or values["antenna_pins"]:
+        missed.append(f"{values['antenna_nets']} nets and {values['antenna_pins']} pins violate the antenna rules")
 
     # Worst paths by corner
     worst = {}
@@ -139,6 +354,56 @@ def main():
     if abs(corner_setup - values["setup_ws_ps_all_corners"]) > 0.5 \
             or abs(corner_hold - values["hold_ws_ps_all_corners"]) > 0.5:
         fail("the worst slacks by corner do not agree with the final metrics")
+    missed += [f"{check} worst slack at {corner} is {paths[0][0]:.2f} ps"
+               for (check, corner), paths in worst.items() if paths[0][0] < 0]
+
+    # Clock, port delays and exceptions of the final timing
+    routed_ports, routed_instances = read_netlist(results / "6_final.v")
+    if DESIGN not in routed_ports:
+        fail(f"{results / '6_final.v'} has no module {DESIGN}")
+    sdc_path = results / "6_1_fill.sdc"
+    clocks, delays, delay_clocks, exceptions = read_constraints(sdc_path)
+    if len(clocks) != 1:
+        fail(f"{sdc_path} defines {len(clocks)} clocks")
+    clock_name, clock_period, clock_port = clocks[0]
+    if clock_port != CLOCK_PORT or abs(clock_period - CLOCK_PERIOD_PS) > 0.001:
+        missed.append(f"the clock is {clock_period:g} ps on {clock_port}, not {CLOCK_PERIOD_PS:g} ps "
+                      f"on {CLOCK_PORT}")
+    if delay_clocks != {clock_name}:
+        missed.append(f"the port delays are taken from {', '.join(sorted(delay_clocks))}, not {clock_name}")
+    port_values = {}
+    without_delay = []
+    for direction, port in routed_ports[DESIGN]:
+        if port == CLOCK_PORT:
+            continue
+        kind = {"input": "input", "output": "output"}.get(direction)
+        given = delays.get((kind, port), {})
+        for limit in ("min", "max"):
+            if {edge for edge, _ in given.get(limit, ())} != {"rise", "fall"}:
+                without_delay.append(f"{port} ({limit})")
+            for _, value in given.get(limit, ()):
+                port_values.setdefault(f"{kind}_delay_{limit}_ps", set()).add(value)
+    if without_delay:
+        missed.append(f"{len(without_delay)} port delays are not given apart for minimum and maximum, "
+                      f"first {without_delay[0]}")
+    unexplained = unexplained_exceptions(args.sdc)
+    if unexplained:
+        missed.append(f"{len(unexplained)} timing exceptions have no reason written above them, "
+                      f"first {unexplained[0]}")
+
+    # Units of the RTL top in the routed netlist
+    counts = cell_counts(routed_instances)
+    placed = {name: master for master, name in routed_instances[DESIGN]}
+    unit_cells = {}
+    for module, name in read_rtl_units(args.rtl_top):
+        master = placed.get(name)
+        if master is None or not (master == module or master.startswith(module + "__")) \
+                or master not in routed_instances:
+            missed.append(f"unit {name} ({module}) is not a module of the routed netlist")
+            continue
+        unit_cells[name] = counts[master]
+        if counts[master] == 0:
+            missed.append(f"unit {name} ({module}) has no cells in the routed netlist")
 
     for name, value in values.items():
         text = f"{value:.3f}" if name == "utilisation" else f"{value:.1f}" if isinstance(value, float) else str(value)
@@ -147,6 +412,16 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             print(f"{check + '_ws_ps_' + corner:<28} {worst[(check, corner)][0][0]:.2f}")
+    print(f"{'clock':<28} {clock_name} {clock_period:g} ps on {clock_port}")
+    print(f"{'port_bits':<28} {len(routed_ports[DESIGN])}")
+    for name, found in sorted(port_values.items()):
+        print(f"{name:<28} {' '.join(f'{value:g}' for value in sorted(found))}")
+    print(f"{'timing_exceptions':<28} {len(exceptions)}")
+    print(f"{'units':<28} {len(unit_cells)}")
+    print()
+    print(f"{'unit':<16} {'cells':>9}")
+    for name, cells in sorted(unit_cells.items(), key=lambda item: -item[1]):
+        print(f"{name:<16} {cells:>9}")
     print()
     print(f"{'check':<6} {'corner':<6} {'slack ps':>9}  path")
     for (check, corner), paths in worst.items():
@@ -155,10 +430,6 @@ def main():
                 print(f"{check:<6} {corner:<6} {slack:>9.2f}  {start} -> {end}")
 
     # Targets
-    missed = [f"{check} worst slack at {corner} is {paths[0][0]:.2f} ps"
-              for (check, corner), paths in worst.items() if paths[0][0] < 0]
-    if drc_metric != 0:
-        missed.append(f"the router left {drc_metric} violations")
     for reason in missed:
         print(f"pnr_summary: target missed, {reason}", file=sys.stderr)
     if missed:
