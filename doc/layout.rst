@@ -5,22 +5,46 @@ Villach-TNR Layout, Equivalence and Gate-Level Runs
 1 Design
 ========
 
-``make equiv`` synthesizes the reduced build (``VTNR_MAX_WIDTH`` and
-``VTNR_MAX_HEIGHT`` of 512) with every unit of ``vtnr_top`` kept as a module
-and proves that netlist equal to the RTL unit by unit (section 3). ``make
-pnr`` places and routes the same netlist on ASAP7 with the units still kept
-(section 2), ``make equiv EQ_NETLIST=...`` proves the routed netlist in the
-same way, and ``make gate`` runs top-level tests on the synthesized netlist
-or, with ``GATE_NETLIST``, on the routed one (section 4). The targets are outside CI. Each fails when a tool fails, when a
-report or log is missing, or when a line that it reads cannot be parsed. The
-tools that run each step are named in ``tools/README.rst``.
+The reduced build (``VTNR_MAX_WIDTH`` and ``VTNR_MAX_HEIGHT`` of 512) is laid
+out on ASAP7 as one block, with every unit of ``vtnr_top`` kept as a module,
+from one flow configuration (``layout/config.mk``) and one constraint file
+(``layout/vtnr.sdc``). The reduced build limits the frame size, which shrinks
+only the line buffer, the spatial filter's line store and the decimator
+arrays. The estimators, the composer and the caches do not scale with the
+frame, so every unit is laid out whole at the sizes of the reduced build, and
+the netlist is almost as large as the full one. The full build is
+synthesized and timed only (``doc/synthesis.rst``).
 
-The reduced build limits the frame size, which shrinks only the line buffer,
-the spatial filter's line store and the decimator arrays. The estimators, the composer and the caches do not
-scale with the frame, so the reduced netlist is almost as large as the full
-one and is laid out whole. The table below gives the netlist that ``make
-equiv`` wrote from the RTL of this build on 3 threads, which is the one laid
-out in section 2.
+``make pnr`` runs the steps in the table below, in this order. The target is
+outside CI and fails when any step fails. The steps after the layout run
+even when one of them fails, and the target then names each step that
+failed.
+
+=============== ================================================ ==================================
+Step            Content                                          Fails when
+=============== ================================================ ==================================
+Synthesis       Reduced build with the units kept, from the      synthesis fails, or a unit loses
+                RTL, as in ``make equiv`` (section 3.1)          the ports of its source
+Layout          Floorplan to the final report (section 2.1)      the flow fails
+Judgement       ``layout/pnr_summary.py`` on the flow's reports  any check of section 2.1 fails
+                (section 2.1)
+Equivalence     ``make equiv`` on the routed netlist             any module is not proved
+                (section 3)
+Gate-level test ``top_smoke`` by ``make gate`` on the            the test or the check of the
+                synthesized netlist, from unknown state          control outputs fails
+                (section 4)
+=============== ================================================ ==================================
+
+``make equiv`` synthesizes and proves the same netlist on its own, and ``make
+gate`` runs top-level tests on it or, with ``GATE_NETLIST``, on the routed
+one. Each target fails when a tool fails, when a report or log is missing, or
+when a line that it reads cannot be parsed. The tools that run each step are
+named in ``tools/README.rst``.
+
+The table below gives the netlist that ``make equiv`` wrote from the RTL of
+this build on 3 threads, which is the one laid out in section 2. The
+synthesis step of ``make pnr``, run on its own on 2 threads, wrote an
+identical netlist from the same RTL in 284 s.
 
 =================================== =================
 Figure                              Value
@@ -44,9 +68,10 @@ meets both (section 2.3). The flat netlist of ``make synth-reduced`` is
 described in ``doc/synthesis.rst`` section 4.1.
 
 The targets read the RTL in ``rtl/`` of the work tree. ``SOURCE_ROOT=DIR``
-makes ``make equiv``, ``make synth-reduced`` and ``make gate`` read
-``DIR/rtl`` and ``DIR/dv`` instead, so that a copy of a revision can be
-checked while the work tree changes.
+makes ``make pnr``, ``make equiv``, ``make synth-reduced`` and ``make gate``
+read ``DIR/rtl`` and ``DIR/dv`` instead, so that a copy of a revision can be
+checked while the work tree changes. ``make pnr`` always synthesizes again,
+so the netlist that it lays out is never older than that RTL.
 
 2 Layout
 ========
@@ -109,8 +134,7 @@ Macro halo                       10 um by 10 um
 Pin spacing                      1 um or more, M4 and M5
 Pin exclusion                    edge segments facing a macro closer than
                                  10 um (the core margin) to the die edge,
-                                 widened by 5 um, and 25 um in the flat
-                                 layout
+                                 widened by 5 um
 Repair margins                   20 ps setup, 5 ps hold
 Placer repairs kept              none
 Gate copies in timing repair     none
@@ -135,11 +159,53 @@ The macro Liberty files hold one corner, so they are read at both corners.
 The macros have abstracts and no layout, so their GDS cells are allowed to be
 empty (``GDS_ALLOW_EMPTY``).
 
-``layout/pnr_summary.py`` fails the target when a figure is missing, when the
-final timing was not taken from extracted parasitics, when a worst slack of
-either corner is negative, or when the router left a violation. A run that
-stopped can be continued from its last finished stage with
-``make pnr PNR_RESUME=1``.
+The table below gives the checks of ``layout/pnr_summary.py``. Each one fails
+the target when it is missed, and also when its report, log or figure is
+missing or cannot be read. The reports are those of the flow's folders in
+``pnr/`` of the build folder.
+
+===================== ========================================= ===============================================
+Check                 Read from                                 Target
+===================== ========================================= ===============================================
+Final parasitics      ``6_final.spef``, ``6_report.log``        final timing from extracted parasitics
+Setup and hold        ``6_setup_WC.rpt`` and the three others,  worst slack 0 ps or more at WC and BC, and
+                      ``6_report.json``                         the reports agree with the final metrics
+Router violations     ``5_2_route.json``, ``5_route_drc.rpt``   0 counted, 0 left uncounted, and the report
+                                                                lists as many as the router counts
+Nets routed           ``5_2_route.json``, ``6_report.json``,    every net of the design taken by the router,
+                      ``6_final.def``                           and every net of two connections or more
+                                                                wired in the final DEF
+Antenna violations    ``5_2_route.json``, ``5_2_route.log``,    0 nets and 0 pins, the last check of the log
+                      ``drt_antennas.log``                      agreeing with the metrics
+Clock                 ``6_1_fill.sdc``                          one clock, 3125 ps on ``i_clk``
+Port delays           ``6_1_fill.sdc``, ``6_final.v``           a minimum and a maximum delay, each for both
+                                                                edges, on every port but ``i_clk``
+Timing exceptions     ``layout/vtnr.sdc``                       a comment just above each exception
+Units                 ``rtl/vtnr_top.sv``, ``6_final.v``        every unit that ``vtnr_top`` places is a
+                                                                module of the routed netlist with cells
+===================== ========================================= ===============================================
+
+The router counts a connection that it did not finish as an open among its
+violations, and the flow itself stops when a net is left unrouted after
+detailed routing. ``6_1_fill.sdc`` holds the constraints with which the final
+report timed the layout. The summary also reports the final count of slew
+and capacitance limit violations, which no target covers.
+
+The table below lists the make variables of the target.
+
+================== ========= ====================================================
+Variable           Default   Meaning
+================== ========= ====================================================
+``PNR_CORES``      6         Threads of the flow
+``PNR_RESUME``     0         1 continues a run that stopped, from its last
+                             finished stage, if the RTL still gives its netlist
+``PNR_GATE_TESTS`` top_smoke Top-level tests run on the synthesized netlist
+================== ========= ====================================================
+
+Detailed routing takes the most memory of the flow's stages, 13.1 GB on 4
+cores and 13.2 GB on 5 (section 2.2), and the other stages take about 10 GB,
+so a core adds little memory and 6 cores leave two to other jobs on a machine
+of 8 cores and 24 GB.
 
 2.2 Results
 -----------
@@ -178,6 +244,35 @@ The flow's stages took 7.9 minutes in global placement, 12.1 in the clock
 tree stage, 3.1 in global route and 4.9 in detailed routing, which peaked at
 13.1 GB, the most of any stage. After timing repair at global route the
 setup slack was +144.3 ps by the global route's parasitics.
+
+A second layout of the same netlist on 5 cores, made by the flow step of
+``make pnr`` alone, gave every figure of the table above again. The table
+below gives the further figures that ``layout/pnr_summary.py`` read from it.
+Its flow took 3,603 s on a machine that ran other jobs at the same time, with
+17.0 minutes in global placement, 14.9 in the clock tree stage, 5.3 in global
+route and 5.9 in detailed routing, which peaked at 13.2 GB. ``make pnr`` has
+not been run whole, from synthesis to the gate-level test, on this RTL.
+
+======================================== =================================
+Figure                                   Value
+======================================== =================================
+Nets taken by the router                 1,120,760 and 2 supply nets, all
+                                         of the design's 1,120,762
+Nets of two connections or more, no wire 0
+Router violations not counted            0
+Antenna violations, nets and pins        0 and 0
+Clock of the final timing                3125 ps on ``i_clk``
+Ports with a minimum and a maximum delay 839 of 839 (all but ``i_clk``)
+Input delay, max and min                 1250 ps and 30 ps
+Output delay, max and min                1250 ps and -35 ps
+Timing exceptions                        0
+Units with cells in the routed netlist   18 of 18
+Slew limit violations (not judged)       95
+Capacitance limit violations             2
+(not judged)
+Measured by                              ``layout/pnr_summary.py`` on
+                                         the layout of ``make pnr``
+======================================== =================================
 
 2.3 Worst Paths
 ---------------

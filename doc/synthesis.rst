@@ -17,7 +17,10 @@ synthesis tool are kept in ``tools/``.
 Every register keeps the polarity of its RTL value, so that the netlist can be
 checked for equivalence register by register. Assertions are ignored in
 synthesis. A target fails when the tool fails, when a report is missing or
-cannot be read, or when a constraint line is not applied.
+cannot be read, when a constraint line is not applied, or when the estimated
+worst slack (section 4.1) is negative or is not taken at the clock of
+3125 ps. The unbuffered slack is reported and not judged, because the
+buffers that its high-fanout nets need are added in layout.
 
 2 Constraints
 =============
