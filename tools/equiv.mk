@@ -19,16 +19,20 @@
 # modules in EQ_INLINE stay inside their parents, because the FIFO is placed
 # with many sets of parameters across the design.
 # The units in EQ_HINT_UNITS are synthesized again on their own, with the
-# parameters of each placement and the clock alone as a constraint, and the
-# stages of that run guide their jobs. The stages of the whole build describe
-# the flat top, and the SAD arrays gave no answer in 3,360 s without hints.
+# parameters of each placement, the units they hold as black boxes and the
+# clock alone as a constraint, and the stages of that run guide their jobs.
+# The stages of the whole build describe the flat top. The SAD arrays gave no
+# answer in 3,360 s without hints. Without hints vtnr_input was proved in 41 s
+# on one thread and gave no answer in 600 s on two, on the same inputs,
+# because eqcheck has to find by itself the register bits that synthesis
+# merged, fixed or dropped. With hints it was proved in 10 s on either.
 # EQ_ONLY names the units to check again, and a pass then covers these alone.
 EQ_DIR          = $(BUILD)/eq
 EQ_SIZE         ?= reduced
 EQ_SYN_OUT      = $(SYN_DIR)/$(EQ_SIZE)_units
 EQ_SPLIT        ?= vtnr_composer vtnr_composer_refine vtnr_input vtnr_coarse
 EQ_INLINE       ?= vtnr_fifo
-EQ_HINT_UNITS   ?= vtnr_sad_array
+EQ_HINT_UNITS   ?= vtnr_sad_array vtnr_input
 EQ_CLOCK_PERIOD = $(shell sed -n 's/^set clock_period *//p' syn/vtnr.sdc)
 EQ_CHILDREN     = sed -n 's/^  \(vtnr_[a-z0-9_]*\) \(u_[a-z0-9_]* (\|\#(\)$$/\1/p'
 EQ_UNITS        = $(shell $(EQ_CHILDREN) $(addprefix $(SOURCE_ROOT)/rtl/,$(TOP).sv $(addsuffix .sv,$(EQ_SPLIT))) \

@@ -8,8 +8,8 @@ Each module of the netlist, the top included, is proved against a gatesyn
 reference of the same module in which the units that it instantiates are
 black boxes, so that these are compared at their pins. The jobs of the
 modules named by --hint-units are guided by the stages of a synthesis of that
-module alone. Prints one line per unit and exits 1 unless every job ends in a
-proof.
+module alone, with the same units as black boxes. Prints one line per unit and
+exits 1 unless every job ends in a proof.
 """
 
 import argparse
@@ -204,7 +204,7 @@ def rename_boxes(text, pairs):
 SYNTHESIS_LOCK = threading.Lock()
 
 
-def synthesize_hints(args, sources, module, parameters):
+def synthesize_hints(args, sources, module, parameters, boxes):
     """Synthesize one unit alone with its stages; returns seconds, cells and a problem."""
     folder = args.work / module / "hints"
     folder.mkdir()
@@ -222,6 +222,12 @@ def synthesize_hints(args, sources, module, parameters):
         command += ["-D", define]
     for name, value in parameters:
         command += ["-G", f"{name}={value}"]
+
+    # The stages must hold the boxes of the reference under the same names,
+    # or eqcheck leaves every stage out.
+    for box in boxes:
+        command += ["--blackbox", box]
+    command += ["--boxes-by-parameters"]
     command += [str(source) for source in sources]
 
     with SYNTHESIS_LOCK:
@@ -265,12 +271,16 @@ def write_job(args, module, folder):
     (folder / "job.yaml").write_text("\n".join(lines) + "\n")
 
 
+def unit_boxes(modules, module):
+    return sorted({source_name(kind) for kind in kept_instances(modules[module], modules).values()})
+
+
 def prepare_unit(args, sources, modules, module, parameters):
     """Write the reference and netlist of one module; returns its children's parameters."""
     folder = args.work / module
     (folder / "in").mkdir(parents=True)
     children = kept_instances(modules[module], modules)
-    boxes = sorted({source_name(kind) for kind in children.values()})
+    boxes = unit_boxes(modules, module)
 
     problem = write_reference(args, sources, module, folder, boxes, parameters)
     if problem:
@@ -283,14 +293,14 @@ def prepare_unit(args, sources, modules, module, parameters):
     return {kind: pair[1] for kind, pair in pairs.items()}, None
 
 
-def run_unit(args, sources, module, cells, problem, hint_parameters):
+def run_unit(args, sources, module, cells, problem, hint_parameters, boxes):
     folder = args.work / module
     if problem:
         return module, cells, False, "REFUSED", 0, problem
 
     hinted = ""
     if hint_parameters is not None:
-        seconds, hint_cells, problem = synthesize_hints(args, sources, module, hint_parameters)
+        seconds, hint_cells, problem = synthesize_hints(args, sources, module, hint_parameters, boxes)
         if problem:
             return module, cells, False, "REFUSED", seconds, problem
         write_job(args, module, folder)
@@ -382,13 +392,14 @@ def main():
         values = ", ".join(f"{name}={value}" for name, value in parameters[module])
         say(f"eqcheck: {module} is {source_name(module)} with {values}")
     if hint_units:
-        say(f"eqcheck: {', '.join(sorted(hint_units))} synthesized alone for hints, one at a time, "
-            f"clock period {args.clock_period} ps")
+        say(f"eqcheck: {', '.join(sorted(hint_units))} synthesized alone for hints, with their units as "
+            f"black boxes, one at a time, clock period {args.clock_period} ps")
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_unit, args, sources, module, count_instances(modules[module]), problems[module],
-                               parameters.get(module, []) if source_name(module) in hint_units else None)
+                               parameters.get(module, []) if source_name(module) in hint_units else None,
+                               unit_boxes(modules, module))
                    for module in order]
         for future in concurrent.futures.as_completed(futures):
             module, cells, passed, verdict, seconds, detail = future.result()
