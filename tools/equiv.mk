@@ -23,9 +23,10 @@
 # clock alone as a constraint, and the stages of that run guide their jobs.
 # The stages of the whole build describe the flat top. The SAD arrays gave no
 # answer in 3,360 s without hints. Without hints vtnr_input was proved in 41 s
-# on one thread and gave no answer in 600 s on two, on the same inputs,
-# because eqcheck has to find by itself the register bits that synthesis
-# merged, fixed or dropped. With hints it was proved in 10 s on either.
+# on one thread and gave no answer in 600 s on two, on the same inputs, and
+# its routed netlist gave no answer in 900 s on one, because eqcheck has to
+# find by itself the register bits that synthesis merged, fixed or dropped.
+# With hints each of these was proved in 12 s or less.
 # EQ_ONLY names the units to check again, and a pass then covers these alone.
 EQ_DIR          = $(BUILD)/eq
 EQ_SIZE         ?= reduced
