@@ -28,12 +28,15 @@ proc drives_constant {inst} {
   return 1
 }
 
-# A driver whose loads all sit in its own module feeds a port bit that no
-# logic outside the unit reads
+# A driver whose loads all sit in its own module, and which drives no port of
+# the block, feeds a port bit that nothing outside the unit reads
 proc read_outside {inst iterm} {
   set net [$iterm getNet]
   if {$net eq "NULL"} {
     return 0
+  }
+  if {[llength [$net getBTerms]] > 0} {
+    return 1
   }
   set module [$inst getModule]
   foreach load [$net getITerms] {
