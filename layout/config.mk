@@ -77,5 +77,10 @@ endif
 export HOLD_SLACK_MARGIN  = 5
 export SETUP_SLACK_MARGIN = 20
 
+# Slew and capacitance repair also aims below the cell limits, because wires
+# routed in detail come out longer than their global-route estimates.
+export SLEW_MARGIN = 20
+export CAP_MARGIN  = 10
+
 # Worst paths of each corner, written beside the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corners.tcl

@@ -392,6 +392,11 @@ def main():
                       f"first {unexplained[0]}")
 
     # Units of the RTL top in the routed netlist
+    # Electrical limits of the cell libraries
+    for name, limit in (("max_slew_violations", "slew"), ("max_cap_violations", "capacitance")):
+        if values[name] != 0:
+            missed.append(f"{values[name]} pins exceed the {limit} limit of their cell")
+
     counts = cell_counts(routed_instances)
     placed = {name: master for master, name in routed_instances[DESIGN]}
     unit_cells = {}
