@@ -78,8 +78,11 @@ export HOLD_SLACK_MARGIN  = 5
 export SETUP_SLACK_MARGIN = 20
 
 # Slew and capacitance repair also aims below the cell limits, because wires
-# routed in detail come out longer than their global-route estimates.
-export SLEW_MARGIN = 20
+# routed in detail come out longer than their global-route estimates. With a
+# slew margin of 20% two read-address nets of the warp's macro arrays, each
+# on a buffer inserted by timing repair, still ended 14 and 23 ps over their
+# 320 ps limit after detailed routing.
+export SLEW_MARGIN = 35
 export CAP_MARGIN  = 10
 
 # Worst paths of each corner, written beside the final report
