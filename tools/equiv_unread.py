@@ -2,13 +2,14 @@
 # =============================================================================
 # equiv_unread.py : restore routed connections to unread unit inputs
 # =============================================================================
-"""The hierarchical netlist that laypnr writes can leave a top-level net with
-loads and no driver. This happens where a repair split the loads of a unit
-output and one of them is a unit input bit that no cell of that unit reads:
-such a pin holds no place on the routed net, so the split drops it.
+"""The hierarchical netlist that laypnr writes can leave a net of the top, or
+of a unit that holds kept units, with loads and no driver. This happens where
+a repair split the loads of a unit output and one of them is a unit input bit
+that no cell of that unit reads: such a pin holds no place on the routed net,
+so the split drops it.
 
 Before the routed netlist is proved, each such net is connected to the net
-that now carries the unit output (or top-level input) that drove it in the
+that now carries the unit output (or module input) that drove it in the
 netlist that was laid out. This is done only where every load of the net is
 a unit input bit that no cell of its unit reads, so that no value that any
 cell sees changes. Any other net without a driver is refused, and so is a net
@@ -121,20 +122,11 @@ class Netlist:
         return driven
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--routed", required=True, help="routed netlist with the units kept")
-    parser.add_argument("--laid-out", required=True, help="netlist that was laid out")
-    parser.add_argument("--top", required=True)
-    parser.add_argument("--out", required=True)
-    args = parser.parse_args()
-
-    routed = Netlist(open(args.routed).read())
-    laid_out = Netlist(open(args.laid_out).read())
-    top = args.top
-    driven = routed.drivers(top)
+def restore(routed, laid_out, module):
+    """Restored nets and refusals of one module that holds kept modules."""
+    driven = routed.drivers(module)
     loads = {}
-    for kind, name, bit, net in routed.connections(top):
+    for kind, name, bit, net in routed.connections(module):
         if net.startswith(("1'b", "0'b")) or not net:
             continue
         if kind in routed.spans:
@@ -143,7 +135,7 @@ def main():
         elif bit not in OUTPUT_PINS:
             loads.setdefault(net, []).append((kind, name, bit))
 
-    before = laid_out.drivers(top)
+    before = laid_out.drivers(module)
     unit_nets = {(driver[1], driver[2]): net for net, driver in driven.items()
                  if driver[0] == "unit"}
     restored, refused = {}, []
@@ -159,30 +151,56 @@ def main():
         if source is None:
             refused.append(f"{net}: no driver in the netlist that was laid out")
         elif source[0] == "port":
-            restored[net] = (source[1], pins, f"top-level input {source[1]}")
+            restored[net] = (source[1], pins, f"input {source[1]}")
         elif source[0] == "unit" and (source[1], source[2]) in unit_nets:
             restored[net] = (unit_nets[(source[1], source[2])], pins,
                              f"{source[1]}.{source[2]}")
         else:
             refused.append(f"{net}: its driver {source} has no routed net")
+    return restored, refused
 
-    for net, (target, pins, origin) in sorted(restored.items()):
-        print(f"restored: {net} -> {target} ({origin}), unread at "
-              f"{', '.join(f'{p[1]}.{p[2]}' for p in pins)}")
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--routed", required=True, help="routed netlist with the units kept")
+    parser.add_argument("--laid-out", required=True, help="netlist that was laid out")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    routed = Netlist(open(args.routed).read())
+    laid_out = Netlist(open(args.laid_out).read())
+    restored, refused = {}, []
+    for module in routed.spans:
+        if module != args.top and module not in laid_out.spans:
+            continue
+        found, lost = restore(routed, laid_out, module)
+        if found:
+            restored[module] = found
+        refused += [f"{module}: {line}" for line in lost]
+
+    count = 0
+    for module, nets in sorted(restored.items()):
+        for net, (target, pins, origin) in sorted(nets.items()):
+            print(f"restored: {module}: {net} -> {target} ({origin}), unread at "
+                  f"{', '.join(f'{p[1]}.{p[2]}' for p in pins)}")
+            count += 1
     for line in refused:
         print(f"refused: {line}")
     if refused:
         sys.exit(1)
 
-    start, end = routed.spans[top]
-    body = routed.text[start:end]
-    if restored:
-        pattern = re.compile(r"(?<![\w\\$])(" + "|".join(re.escape(n) for n in restored)
+    text = routed.text
+    for module in sorted(restored, key=lambda name: -routed.spans[name][0]):
+        nets = restored[module]
+        start, end = routed.spans[module]
+        pattern = re.compile(r"(?<![\w\\$])(" + "|".join(re.escape(n) for n in nets)
                              + r")(?![\w$])(?!\s*;)")
-        body = pattern.sub(lambda m: restored[m.group(1)][0], body)
+        body = pattern.sub(lambda m: nets[m.group(1)][0], text[start:end])
+        text = text[:start] + body + text[end:]
     with open(args.out, "w") as out:
-        out.write(routed.text[:start] + body + routed.text[end:])
-    print(f"{len(restored)} net(s) restored, netlist written to {args.out}")
+        out.write(text)
+    print(f"{count} net(s) restored, netlist written to {args.out}")
 
 
 if __name__ == "__main__":
