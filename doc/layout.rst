@@ -168,28 +168,49 @@ missing or cannot be read. The reports are those of the flow's folders in
 Check                 Read from                                 Target
 ===================== ========================================= ===============================================
 Final parasitics      ``6_final.spef``, ``6_report.log``        final timing from extracted parasitics
-Setup and hold        ``6_setup_WC.rpt`` and the three others,  worst slack 0 ps or more at WC and BC, and
-                      ``6_report.json``                         the reports agree with the final metrics
+Setup and hold        ``6_setup_WC.rpt`` and the three others,  worst slack 0 ps or more and 0 violations in
+                      ``6_report.json``                         the final metrics, every reported path 0 ps or
+                                                                more, and the reports' worst slack within
+                                                                0.01 ps of the metrics
+Report corners        ``6_setup_WC.rpt`` and the three others   every path of each report at the corner and of
+                                                                the path type (max for setup, min for hold)
+                                                                that its file name gives
 Router violations     ``5_2_route.json``, ``5_route_drc.rpt``   0 counted, 0 left uncounted, and the report
                                                                 lists as many as the router counts
-Nets routed           ``5_2_route.json``, ``6_report.json``,    every net of the design taken by the router,
-                      ``6_final.def``                           and every net of two connections or more
-                                                                wired in the final DEF
+Nets routed           ``5_2_route.json``, ``5_2_route.log``,    every net of the design taken by the router,
+                      ``6_report.json``, ``6_final.def``        no record of unrouted nets in the log, and
+                                                                every net of two connections or more wired in
+                                                                the final DEF
 Antenna violations    ``5_2_route.json``, ``5_2_route.log``,    0 nets and 0 pins, the last check of the log
-                      ``drt_antennas.log``                      agreeing with the metrics
+                      ``drt_antennas.log``                      and the nets listed in the report agreeing
+                                                                with the metrics
+Slew and capacitance  ``6_report.json``                         0 pins over the slew limit and 0 over the
+                                                                capacitance limit of their cell
 Clock                 ``6_1_fill.sdc``                          one clock, 3125 ps on ``i_clk``
-Port delays           ``6_1_fill.sdc``, ``6_final.v``           a minimum and a maximum delay, each for both
-                                                                edges, on every port but ``i_clk``
-Timing exceptions     ``layout/vtnr.sdc``                       a comment just above each exception
+Port delays           ``6_1_fill.sdc``, ``6_final.v``,          a minimum and a maximum delay, each for both
+                      ``layout/vtnr.sdc``                       edges, on every port but ``i_clk``, each at the
+                                                                value that ``layout/vtnr.sdc`` sets
+Timing exceptions     ``layout/vtnr.sdc``, ``6_1_fill.sdc``     a reason just above each exception of
+                                                                ``layout/vtnr.sdc``, and no exception in
+                                                                ``6_1_fill.sdc`` that ``layout/vtnr.sdc``
+                                                                does not hold
+Final constraints     ``6_final.sdc``, ``6_1_fill.sdc``         the same clocks, port delays and exceptions
 Units                 ``rtl/vtnr_top.sv``, ``6_final.v``        every unit that ``vtnr_top`` places is a
                                                                 module of the routed netlist with cells
 ===================== ========================================= ===============================================
 
-The router counts a connection that it did not finish as an open among its
-violations, and the flow itself stops when a net is left unrouted after
-detailed routing. ``6_1_fill.sdc`` holds the constraints with which the final
-report timed the layout. The summary also reports the final count of slew
-and capacitance limit violations, which no target covers.
+``6_1_fill.sdc`` holds the constraints with which the final report timed the
+layout, and ``6_final.sdc`` is the copy that is handed on. The values that
+``layout/vtnr.sdc`` sets are worked out from its variables, so the port delay
+check follows that file and the settings table above. An exception is matched
+with braces and spacing removed. Its reason is a comment line of words
+directly above it, and a blank line or a ruled section line there does not
+count.
+
+The summary finds a net that has no wire at all, but not one that keeps part
+of its wire and has lost the connection to a single pin. The router's count
+of violations and the flow's own record of unrouted nets were not checked
+against such a net.
 
 The table below lists the make variables of the target.
 
@@ -267,12 +288,14 @@ Input delay, max and min                 1250 ps and 30 ps
 Output delay, max and min                1250 ps and -35 ps
 Timing exceptions                        0
 Units with cells in the routed netlist   18 of 18
-Slew limit violations (not judged)       95
+Slew limit violations                    95
 Capacitance limit violations             2
-(not judged)
 Measured by                              ``layout/pnr_summary.py`` on
                                          the layout of ``make pnr``
 ======================================== =================================
+
+The slew and capacitance figures miss their target of 0 (section 2.1), so
+``layout/pnr_summary.py`` fails on this layout.
 
 2.3 Worst Paths
 ---------------

@@ -9,6 +9,7 @@ report, figure or line that a check needs is missing or cannot be read.
 """
 
 import argparse
+import ast
 import json
 import re
 import sys
@@ -18,7 +19,7 @@ PLATFORM = "asap7"
 DESIGN = "vtnr_top"
 VARIANT = "base"
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = {"setup": "max", "hold": "min"}
 PATH_COUNT = 5
 
 # stated clock, 320 MHz
@@ -27,7 +28,9 @@ CLOCK_PERIOD_PS = 3125.0
 
 STARTPOINT_RE = re.compile(r"^Startpoint: (\S+)")
 ENDPOINT_RE = re.compile(r"^Endpoint: (\S+)")
-SLACK_RE = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$")
+SLACK_RE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)$")
+CORNER_RE = re.compile(r"^Corner: (\S+)")
+PATH_TYPE_RE = re.compile(r"^Path Type: (\S+)")
 DRC_RE = re.compile(r"^violation type: (.+)$")
 
 FINISH_KEYS = {
@@ -59,6 +62,8 @@ ROUTE_KEYS = {
 }
 ANTENNA_NETS_RE = re.compile(r"ANT-0002\] Found (\d+) net violations")
 ANTENNA_PINS_RE = re.compile(r"ANT-0001\] Found (\d+) pin violations")
+ANTENNA_NET_RE = re.compile(r"^Net: (\S+)")
+UNROUTED_LINE = "Design has unrouted nets."
 HOLD_BUFFER_KEYS = {
     "hold_buffers_cts": ("4_1_cts.json", "cts__design__instance__count__hold_buffer"),
     "hold_buffers_global_route": ("5_1_grt.json", "globalroute__design__instance__count__hold_buffer"),
@@ -69,6 +74,11 @@ ESTIMATE_LINE = "Falling back to global route-based estimates"
 SDC_DELAY_RE = re.compile(r"^set_(input|output)_delay\s+(-?[0-9.]+)\s+(.*?)\s*\[get_ports \{([^}]*)\}\]\s*$")
 SDC_EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
                   "set_clock_groups", "set_disable_timing", "set_case_analysis")
+SDC_STATED_DELAY_RE = re.compile(r"-(min|max)\s+(\$\w+|\[expr \{[^}]*\}\]|-?[0-9.]+)\s")
+REASON_RE = re.compile(r"^#\s*\w")
+SDC_VALUE_RE = re.compile(r"-?[0-9.]+|\[expr \{.*\}\]")
+OPERATORS = {ast.Add: lambda a, b: a + b, ast.Sub: lambda a, b: a - b,
+             ast.Mult: lambda a, b: a * b, ast.Div: lambda a, b: a / b}
 
 # Netlists
 RTL_UNIT_RE = re.compile(r"^\s*(vtnr_\w+)\s+(u_\w+)\s*\(")
@@ -105,11 +115,12 @@ def figure(metrics, key, path):
     return metrics[key]
 
 
-def read_paths(path):
-    """Start, end and slack of each path of a report_checks report."""
-    starts, ends, slacks = [], [], []
+def read_paths(path, corner, path_type):
+    """Start, end and slack of each path of a report_checks report of one corner and check."""
+    starts, ends, slacks, corners, path_types = [], [], [], [], []
     for line in read_text(path).splitlines():
-        for pattern, found in ((STARTPOINT_RE, starts), (ENDPOINT_RE, ends)):
+        for pattern, found in ((STARTPOINT_RE, starts), (ENDPOINT_RE, ends), (CORNER_RE, corners),
+                               (PATH_TYPE_RE, path_types)):
             match = pattern.match(line)
             if match:
                 found.append(match.group(1))
@@ -120,6 +131,8 @@ def read_paths(path):
             fail(f"{path}: cannot read '{line.strip()}'")
     if not slacks or not len(starts) == len(ends) == len(slacks):
         fail(f"{path}: {len(starts)} start points, {len(ends)} end points and {len(slacks)} slacks")
+    if corners != [corner] * len(slacks) or path_types != [path_type] * len(slacks):
+        fail(f"{path}: the paths are not all of corner {corner} and path type {path_type}")
     return list(zip(slacks, starts, ends))
 
 
@@ -260,17 +273,51 @@ def read_constraints(path):
     return clocks, delays, delay_clocks, exceptions
 
 
-def unexplained_exceptions(path):
-    """Timing exceptions of the layout's SDC with no comment just above them."""
-    found = []
+def plain_command(line):
+    return " ".join(line.replace("{", "").replace("}", "").split())
+
+
+def sdc_number(text, variables, path):
+    """Value of a number, a variable or a bracketed expr of an SDC file."""
+    def value(node):
+        if isinstance(node, ast.Constant) and isinstance(node.value, (int, float)):
+            return node.value
+        if isinstance(node, ast.UnaryOp) and isinstance(node.op, ast.USub):
+            return -value(node.operand)
+        if isinstance(node, ast.BinOp) and type(node.op) in OPERATORS:
+            return OPERATORS[type(node.op)](value(node.left), value(node.right))
+        raise ValueError(text)
+
+    match = re.fullmatch(r"\[expr \{(.*)\}\]", text.strip())
+    expression = match.group(1) if match else text
+    try:
+        expression = re.sub(r"\$(\w+)", lambda name: repr(variables[name.group(1)]), expression)
+        return float(value(ast.parse(expression, mode="eval").body))
+    except (KeyError, ValueError, SyntaxError):
+        fail(f"{path}: cannot work out the value '{text}'")
+
+
+def read_stated_constraints(path):
+    """Port delays and timing exceptions of the layout's own SDC."""
+    variables, delays, exceptions = {}, {}, []
     previous = ""
     for number, line in enumerate(read_text(path).splitlines(), 1):
         text = line.strip()
-        if text.split()[:1] and text.split()[0] in SDC_EXCEPTIONS and not previous.startswith("#"):
-            found.append(f"{path}:{number}: {text}")
-        if text:
-            previous = text
-    return found
+        words = text.split(None, 2)
+        if words[:1] == ["set"] and len(words) == 3 and SDC_VALUE_RE.fullmatch(words[2]):
+            variables[words[1]] = sdc_number(words[2], variables, path)
+        elif words[:1] in (["set_input_delay"], ["set_output_delay"]):
+            match = SDC_STATED_DELAY_RE.search(text)
+            if not match:
+                fail(f"{path}:{number}: cannot read '{text}'")
+            key = (words[0].split("_")[1], match.group(1))
+            value = sdc_number(match.group(2), variables, path)
+            if delays.setdefault(key, value) != value:
+                fail(f"{path}:{number}: a second {key[1]} {key[0]} delay, {value:g} ps after {delays[key]:g} ps")
+        elif words[:1] and words[0] in SDC_EXCEPTIONS:
+            exceptions.append((f"{path}:{number}", plain_command(text), bool(REASON_RE.match(previous))))
+        previous = text
+    return delays, exceptions
 
 
 def main():
@@ -295,7 +342,12 @@ def main():
         values[name] = figure(read_metrics(path), key, path)
 
     # The final timing must come from extracted parasitics
-    read_text(results / "6_final.spef")
+    spef_path = results / "6_final.spef"
+    if not spef_path.is_file() or spef_path.stat().st_size == 0:
+        fail(f"{spef_path} is missing or empty")
+    with spef_path.open() as spef:
+        if not spef.readline().startswith("*SPEF"):
+            fail(f"{spef_path} does not begin with a SPEF header")
     report_log = logs / "6_report.log"
     if ESTIMATE_LINE in read_text(report_log):
         fail(f"{report_log}: the final timing used parasitics estimated from the global route")
@@ -305,11 +357,9 @@ def main():
     route = read_metrics(route_path)
     drc_metric = figure(route, ROUTE_DRC_KEY, route_path)
     drc_path = reports / "5_route_drc.rpt"
-    drc_listed = 0
-    if drc_path.is_file():
-        drc_listed = sum(1 for line in drc_path.read_text().splitlines() if DRC_RE.match(line))
-    elif drc_metric != 0:
-        fail(f"{drc_path} is missing while the router counts {drc_metric} violations")
+    if not drc_path.is_file():
+        fail(f"{drc_path} is missing")
+    drc_listed = sum(1 for line in drc_path.read_text().splitlines() if DRC_RE.match(line))
     if drc_listed != drc_metric:
         fail(f"{drc_path} lists {drc_listed} violations, the router counts {drc_metric}")
     if drc_metric != 0:
@@ -319,9 +369,7 @@ def main():
     if values["route_violations_not_counted"] != 0:
         missed.append(f"the router left {values['route_violations_not_counted']} violations that it does not count")
 
-    # Every net routed. The router counts an unfinished connection as an open
-    # among its violations, and the final DEF must give wire to every net
-    # with two connections or more.
+    # Every net routed
     def_nets, unrouted = unrouted_nets(results / "6_final.def")
     if values["routed_nets"] != def_nets \
             or values["routed_nets"] + values["routed_special_nets"] != values["design_nets"]:
@@ -329,33 +377,50 @@ def main():
              f"the final DEF holds {def_nets} nets and the design {values['design_nets']}")
     if unrouted:
         missed.append(f"{len(unrouted)} nets have no wire, first {unrouted[0]}")
+    route_log = read_text(logs / "5_2_route.log")
+    if UNROUTED_LINE in route_log:
+        missed.append(f"{logs / '5_2_route.log'} records that the design has unrouted nets")
 
     # Antenna violations, as counted in the metrics and by the last check in the log
-    route_log = read_text(logs / "5_2_route.log")
     antenna_nets = ANTENNA_NETS_RE.findall(route_log)
     antenna_pins = ANTENNA_PINS_RE.findall(route_log)
     if not antenna_nets or not antenna_pins:
         fail(f"{logs / '5_2_route.log'} has no antenna check")
     if (int(antenna_nets[-1]), int(antenna_pins[-1])) != (values["antenna_nets"], values["antenna_pins"]):
         fail(f"the antenna check of {logs / '5_2_route.log'} does not agree with {route_path}")
-    if not (reports / "drt_antennas.log").is_file():
-        fail(f"{reports / 'drt_antennas.log'} is missing")
+    antenna_path = reports / "drt_antennas.log"
+    if not antenna_path.is_file():
+        fail(f"{antenna_path} is missing")
+    antenna_report = antenna_path.read_text()
+    antenna_listed = {match.group(1) for match in map(ANTENNA_NET_RE.match, antenna_report.splitlines()) if match}
+    if antenna_report.strip() and not antenna_listed:
+        fail(f"{antenna_path}: cannot read the nets that it lists")
+    if len(antenna_listed) != values["antenna_nets"]:
+        fail(f"{antenna_path} lists {len(antenna_listed)} nets, {route_path} counts {values['antenna_nets']}")
     if values["antenna_nets"] or values["antenna_pins"]:
         missed.append(f"{values['antenna_nets']} nets and {values['antenna_pins']} pins violate the antenna rules")
 
+    # Worst slacks, final metrics
+    for check in CHECKS:
+        if values[f"{check}_ws_ps_all_corners"] < 0:
+            missed.append(f"{check} worst slack of the final metrics is {values[f'{check}_ws_ps_all_corners']} ps")
+        if values[f"{check}_violations"] > 0:
+            missed.append(f"the final metrics count {values[f'{check}_violations']} {check} violations")
+
     # Worst paths by corner
-    worst = {}
+    worst, paths = {}, {}
     for corner in CORNERS:
-        for check in CHECKS:
-            paths = read_paths(reports / f"6_{check}_{corner}.rpt")
-            worst[(check, corner)] = paths
-    corner_setup = min(worst[("setup", corner)][0][0] for corner in CORNERS)
-    corner_hold = min(worst[("hold", corner)][0][0] for corner in CORNERS)
-    if abs(corner_setup - values["setup_ws_ps_all_corners"]) > 0.5 \
-            or abs(corner_hold - values["hold_ws_ps_all_corners"]) > 0.5:
-        fail("the worst slacks by corner do not agree with the final metrics")
-    missed += [f"{check} worst slack at {corner} is {paths[0][0]:.2f} ps"
-               for (check, corner), paths in worst.items() if paths[0][0] < 0]
+        for check, path_type in CHECKS.items():
+            paths[(check, corner)] = read_paths(reports / f"6_{check}_{corner}.rpt", corner, path_type)
+            worst[(check, corner)] = min(slack for slack, _, _ in paths[(check, corner)])
+    for check in CHECKS:
+        reported = min(worst[(check, corner)] for corner in CORNERS)
+        metric = values[f"{check}_ws_ps_all_corners"]
+        # the reports round to a hundredth of a picosecond
+        if abs(reported - metric) > 0.01:
+            fail(f"the {check} reports give a worst slack of {reported:.2f} ps, the final metrics {metric} ps")
+    missed += [f"{check} worst slack at {corner} is {slack:.2f} ps"
+               for (check, corner), slack in worst.items() if slack < 0]
 
     # Clock, port delays and exceptions of the final timing
     routed_ports, routed_instances = read_netlist(results / "6_final.v")
@@ -363,6 +428,9 @@ def main():
         fail(f"{results / '6_final.v'} has no module {DESIGN}")
     sdc_path = results / "6_1_fill.sdc"
     clocks, delays, delay_clocks, exceptions = read_constraints(sdc_path)
+    if read_constraints(results / "6_final.sdc") != (clocks, delays, delay_clocks, exceptions):
+        fail(f"{results / '6_final.sdc'} does not hold the constraints of {sdc_path}")
+    stated_delays, stated_exceptions = read_stated_constraints(args.sdc)
     if len(clocks) != 1:
         fail(f"{sdc_path} defines {len(clocks)} clocks")
     clock_name, clock_period, clock_port = clocks[0]
@@ -372,7 +440,7 @@ def main():
     if delay_clocks != {clock_name}:
         missed.append(f"the port delays are taken from {', '.join(sorted(delay_clocks))}, not {clock_name}")
     port_values = {}
-    without_delay = []
+    without_delay, wrong_delay = [], []
     for direction, port in routed_ports[DESIGN]:
         if port == CLOCK_PORT:
             continue
@@ -381,22 +449,34 @@ def main():
         for limit in ("min", "max"):
             if {edge for edge, _ in given.get(limit, ())} != {"rise", "fall"}:
                 without_delay.append(f"{port} ({limit})")
-            for _, value in given.get(limit, ()):
+            for value in {value for _, value in given.get(limit, ())}:
                 port_values.setdefault(f"{kind}_delay_{limit}_ps", set()).add(value)
+                stated = stated_delays.get((kind, limit))
+                if stated is None or abs(value - stated) > 0.001:
+                    wrong_delay.append(f"{port} ({limit}) {value:g} ps")
     if without_delay:
         missed.append(f"{len(without_delay)} port delays are not given apart for minimum and maximum, "
                       f"first {without_delay[0]}")
-    unexplained = unexplained_exceptions(args.sdc)
-    if unexplained:
-        missed.append(f"{len(unexplained)} timing exceptions have no reason written above them, "
-                      f"first {unexplained[0]}")
+    if wrong_delay:
+        missed.append(f"{len(wrong_delay)} port delays differ from those of {args.sdc}, first {wrong_delay[0]}")
 
-    # Units of the RTL top in the routed netlist
+    # Timing exceptions, each stated with a reason
+    unexplained = [f"{place}: {text}" for place, text, reasoned in stated_exceptions if not reasoned]
+    if unexplained:
+        missed.append(f"{len(unexplained)} timing exceptions have no reason written just above them, "
+                      f"first {unexplained[0]}")
+    unstated = [text for text in map(plain_command, exceptions)
+                if text not in {stated for _, stated, _ in stated_exceptions}]
+    if unstated:
+        missed.append(f"{sdc_path} holds {len(unstated)} timing exceptions that {args.sdc} does not, "
+                      f"first {unstated[0]}")
+
     # Electrical limits of the cell libraries
     for name, limit in (("max_slew_violations", "slew"), ("max_cap_violations", "capacitance")):
         if values[name] != 0:
             missed.append(f"{values[name]} pins exceed the {limit} limit of their cell")
 
+    # Units of the RTL top in the routed netlist
     counts = cell_counts(routed_instances)
     placed = {name: master for master, name in routed_instances[DESIGN]}
     unit_cells = {}
@@ -416,7 +496,7 @@ def main():
     print(f"{'route_drc_violations':<28} {drc_metric}")
     for corner in CORNERS:
         for check in CHECKS:
-            print(f"{check + '_ws_ps_' + corner:<28} {worst[(check, corner)][0][0]:.2f}")
+            print(f"{check + '_ws_ps_' + corner:<28} {worst[(check, corner)]:.2f}")
     print(f"{'clock':<28} {clock_name} {clock_period:g} ps on {clock_port}")
     print(f"{'port_bits':<28} {len(routed_ports[DESIGN])}")
     for name, found in sorted(port_values.items()):
@@ -429,8 +509,8 @@ def main():
         print(f"{name:<16} {cells:>9}")
     print()
     print(f"{'check':<6} {'corner':<6} {'slack ps':>9}  path")
-    for (check, corner), paths in worst.items():
-        for slack, start, end in paths[:PATH_COUNT]:
+    for (check, corner), found in paths.items():
+        for slack, start, end in found[:PATH_COUNT]:
             if slack < 0:
                 print(f"{check:<6} {corner:<6} {slack:>9.2f}  {start} -> {end}")
 
