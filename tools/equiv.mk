@@ -52,10 +52,10 @@ EQ_CELL_LIBS    = asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_INVBUF_RVT_
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 
 # EQ_NETLIST names a netlist that keeps the units, such as the routed one of
-# make pnr PNR_UNITS=1, to be proved in place of a new synthesis. Its
-# top-level nets that lost their driver and feed only unit input bits that no
-# cell reads are first connected again as in EQ_LAID_OUT, the netlist that was
-# laid out (tools/equiv_unread.py).
+# make pnr, to be proved in place of a new synthesis. Its nets that lost their
+# driver, at the top or in a unit that holds kept units, and feed only unit
+# input bits that no cell reads are first connected again as in EQ_LAID_OUT,
+# the netlist that was laid out (tools/equiv_unread.py).
 EQ_NETLIST      ?=
 EQ_LAID_OUT     ?= $(EQ_SYN_OUT)/vtnr_top.v
 EQ_RESTORED     = $(abspath $(EQ_DIR))/routed_restored.v
