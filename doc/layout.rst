@@ -9,8 +9,9 @@ The reduced build (``VTNR_MAX_WIDTH`` and ``VTNR_MAX_HEIGHT`` of 512) is laid
 out on ASAP7 as one block, with every unit of ``vtnr_top`` kept as a module,
 from one flow configuration (``layout/config.mk``) and one constraint file
 (``layout/vtnr.sdc``). The reduced build limits the frame size, which shrinks
-only the line buffer, the spatial filter's line store and the decimator
-arrays. The estimators, the composer and the caches do not scale with the
+only the stores and counters that follow it, such as the line buffer, the
+spatial filter's line store and the input stage's decimator and block-sum
+buffers. The estimators, the composer and the caches do not scale with the
 frame, so every unit is laid out whole at the sizes of the reduced build, and
 the netlist is almost as large as the full one. The full build is
 synthesized and timed only (``doc/synthesis.rst``).
@@ -87,17 +88,22 @@ and remove none. Every port of a unit keeps a buffer or tie of its own. The
 floorplan removes logic whose outputs nobody reads, which across a unit
 border would take the driver of an output bit that the next unit ignores, so
 the driver of every unit port bit is held until the floorplan ends. Drivers
-of constant bits and of bits that no logic outside the unit reads stay held
-to the end, because repair otherwise disconnects such a port.
+of constant bits and of bits that nothing outside the unit reads stay held
+to the end, because repair otherwise disconnects such a port. A bit that
+drives a port of the block counts as read, so that repair can size and
+buffer its driver. Held, the drivers of the DMA's AXI address and control
+outputs left 95 pins over the slew limit and 2 over the capacitance limit.
 
 A repair that copies the driver of a unit output, or splits the loads of its
 net, places the new cell inside the driver's unit and, having no new port,
-leaves the loads on the old side without a driver at the top level. The
+leaves the loads on the old side without a driver in the parent module. The
 placer therefore keeps none of its timing repairs (``GPL_KEEP_OVERFLOW`` of
 0) and timing repair copies no gate (``SKIP_GATE_CLONING``). Splits by the
 repair of slew and capacitance still happen. In the run of section 2.2 the
 only loads that they dropped were unit input bits that no cell reads, which
-hold no place on a routed net (section 3.3). The files of the layout are listed in the table below.
+hold no place on a routed net (section 3.3).
+
+The files of the layout are listed in the table below.
 
 ========================= ===================================================
 File                      Content
@@ -135,7 +141,8 @@ Pin spacing                      1 um or more, M4 and M5
 Pin exclusion                    edge segments facing a macro closer than
                                  10 um (the core margin) to the die edge,
                                  widened by 5 um
-Repair margins                   20 ps setup, 5 ps hold
+Repair margins                   20 ps setup, 5 ps hold, 35% slew,
+                                 10% capacitance
 Placer repairs kept              none
 Gate copies in timing repair     none
 Macros                           the macros of ``doc/synthesis.rst`` 3.1,
@@ -349,12 +356,19 @@ is proved once for each. A unit kept with several parameter sets gets a
 suffixed module name in the netlist, and its reference is written with the
 parameters of the instance that the parent's netlist names.
 
-The two SAD arrays are proved with hints (``EQ_HINT_UNITS``). Before its job
-starts, each array is synthesized again on its own with the tag width of its
-instance, the cell choice and design rules of the reduced build and a
-constraint on the clock alone, and the intermediate stages of that run are
-given to the checker. The hints only guide the search, and the job still
-passes only on a proof. Without them neither array gave an answer.
+The two SAD arrays and ``vtnr_input`` are proved with hints
+(``EQ_HINT_UNITS``). Before its job starts, each such module is synthesized
+again on its own with the parameters of its instance, the cell choice and
+design rules of the reduced build and a constraint on the clock alone, with
+the units that it holds as black boxes, as in its reference. The
+intermediate stages of that run are given to the checker. The hints only
+guide the search, and the job still passes only on a proof. Without them
+neither array gave an answer. Without them the job of ``vtnr_input`` gave a
+proof or no answer depending on the netlist and on the threads of the job,
+because the checker must find by itself the register bits that synthesis
+merged as twins, held as constants reached from the reset or dropped as
+unread. With them it was proved on every netlist tried, and a fault planted
+in a copy of the netlist (a deliberate test fault) was found.
 
 Each module of this netlist is then proved against a reference of the same
 module, written from the RTL with the defines of the reduced build, in which
@@ -383,17 +397,18 @@ that ``make pnr`` writes from it (``6_final.v`` of the flow's results), given
 as ``EQ_NETLIST``. The checker refuses a path through a symbolic link, so the
 routed netlist is copied into a folder of its own first.
 
-The routed netlist can hold top-level nets with loads and no driver, where a
-repair split the loads of a unit output (section 2.1). Before the routed
-netlist is proved, ``tools/equiv_unread.py`` connects each such net to the
-net that now carries the unit output, or top-level input, that drove it in
-the netlist that was laid out (``EQ_LAID_OUT``, by default the one of
-``make equiv`` in the same build folder). It does so only where every load of
+The routed netlist can hold nets with loads and no driver, in ``vtnr_top``
+or in a unit that holds kept modules, where a repair split the loads of a
+unit output (section 2.1). Before the routed netlist is proved,
+``tools/equiv_unread.py`` connects each such net to the net that now carries
+the unit output, or module input, that drove it in the netlist that was laid
+out (``EQ_LAID_OUT``, by default the one synthesized in the same build
+folder, which ``make pnr`` lays out). It does so only where every load of
 the net is a unit input bit that no cell of its unit reads, directly or
 through a child module, and fails the target for any other net without a
 driver. No cell sees a changed value, and no wire of the layout changes,
-because these pins have no cell behind them. Every restored net is printed. The flat netlist of
-``make synth-reduced`` is not laid out by default and is not proved. The
+because these pins have no cell behind them. Every restored net is printed.
+The flat netlist of ``make synth-reduced`` is not laid out and is not proved. The
 kept borders give the units netlist more cells and area than the flat one,
 because registers and logic that are equal on both sides of a
 border are no longer shared.
