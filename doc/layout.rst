@@ -238,71 +238,57 @@ of 8 cores and 24 GB.
 2.2 Results
 -----------
 
-One run of ``make pnr`` was made on the netlist of section 1, in the work
-tree of this build, on 4 cores. The table below gives its figures, read by
-``layout/pnr_summary.py`` from the flow's final metrics and reports, with the
+One plain ``make pnr`` was run on a clean copy of this build, on 6 cores,
+and passed every step of section 1. The table below gives the figures that
+``layout/pnr_summary.py`` read from its final metrics and reports, with the
 timing taken from extracted parasitics. The target of every slack is 0 ps or
-more and the target of the router and antenna violations is 0.
+more and the target of every count of violations is 0.
 
-======================================== ================
+======================================== =================================
 Figure                                   Value
-======================================== ================
+======================================== =================================
 Die area                                 566,509 um2
 Core area                                536,452 um2
-Cell area                                226,596 um2
+Cell area                                226,031 um2
 Macro area                               76,495 um2
-Utilisation of the core                  42.2%
+Utilisation of the core                  42.1%
 Macros                                   128
 Port bits                                840
-Hold buffers, clock tree stage           2,307
-Hold buffers, global route stage         13,962
-Setup worst slack, WC                    +187.95 ps
-Setup worst slack, BC                    +380.34 ps
-Hold worst slack, WC                     +24.89 ps
-Hold worst slack, BC                     +14.36 ps
+Hold buffers, clock tree stage           1,299
+Hold buffers, global route stage         13,201
+Setup worst slack, WC                    +177.60 ps
+Setup worst slack, BC                    +379.19 ps
+Hold worst slack, WC                     +36.07 ps
+Hold worst slack, BC                     +3.25 ps
 Setup and hold violations                0
-Router violations                        0
-Antenna violations                       0
-Cores                                    4
-Wall time                                2,406 s
-Measured by                              ``make pnr``
-======================================== ================
-
-The flow's stages took 7.9 minutes in global placement, 12.1 in the clock
-tree stage, 3.1 in global route and 4.9 in detailed routing, which peaked at
-13.1 GB, the most of any stage. After timing repair at global route the
-setup slack was +144.3 ps by the global route's parasitics.
-
-A second layout of the same netlist on 5 cores, made by the flow step of
-``make pnr`` alone, gave every figure of the table above again. The table
-below gives the further figures that ``layout/pnr_summary.py`` read from it.
-Its flow took 3,603 s on a machine that ran other jobs at the same time, with
-17.0 minutes in global placement, 14.9 in the clock tree stage, 5.3 in global
-route and 5.9 in detailed routing, which peaked at 13.2 GB. ``make pnr`` has
-not been run whole, from synthesis to the gate-level test, on this RTL.
-
-======================================== =================================
-Figure                                   Value
-======================================== =================================
-Nets taken by the router                 1,120,760 and 2 supply nets, all
-                                         of the design's 1,120,762
-Nets of two connections or more, no wire 0
-Router violations not counted            0
+Router violations                        0, none left uncounted
 Antenna violations, nets and pins        0 and 0
+Slew and capacitance limit violations    0 and 0
+Nets taken by the router                 all 1,110,323 and 2 supply nets
+Nets of two connections or more, no wire 0
 Clock of the final timing                3125 ps on ``i_clk``
 Ports with a minimum and a maximum delay 839 of 839 (all but ``i_clk``)
 Input delay, max and min                 1250 ps and 30 ps
 Output delay, max and min                1250 ps and -35 ps
 Timing exceptions                        0
 Units with cells in the routed netlist   18 of 18
-Slew limit violations                    95
-Capacitance limit violations             2
-Measured by                              ``layout/pnr_summary.py`` on
-                                         the layout of ``make pnr``
+Flow wall time                           3,917 s
+Measured by                              ``make pnr``
 ======================================== =================================
 
-The slew and capacitance figures miss their target of 0 (section 2.1), so
-``layout/pnr_summary.py`` fails on this layout.
+Global placement took 19.7 minutes, the clock tree stage 11.5, global route
+5.1 and detailed routing 6.5, which peaked at 13.1 GB, the most of any stage.
+The machine ran the CI script and three gate-level tests at the same time.
+An earlier plain ``make pnr`` of the same RTL and layout settings wrote a
+routed netlist identical byte for byte, in a flow of 2,540 s.
+
+The layout before the present slew repair settings (drivers of unit outputs
+on ports of the block held, no slew or capacitance margin) met every timing
+target as well, by +187.95 ps of setup and +14.36 ps of hold, but left 95
+pins over the slew limit, up to 739 ps against 320 ps on the DMA's AXI
+address outputs, and 2 over the capacitance limit. With a slew margin of 20%
+two read-address nets of the warp's macro arrays were still 14 and 23 ps
+over the limit after detailed routing, so the margin is 35%.
 
 2.3 Worst Paths
 ---------------
@@ -311,27 +297,26 @@ The table below gives the worst path of each check and corner, from the
 final reports (``6_setup_WC.rpt`` and the three others) of the run of
 section 2.2.
 
-===== ====== ========== ============================================================ =========================================================================================
-Check Corner Slack      Start point                                                  End point
-===== ====== ========== ============================================================ =========================================================================================
-setup WC     +187.95 ps ``i_rst_n``                                                  ``o_m_axis_tvalid``
-setup BC     +380.34 ps ``i_rst_n``                                                  ``o_m_axi_arvalid``
-hold  WC     +24.89 ps  ``u_coarse/u_load/u_band.req_r[56]``                         ``u_dma/u_rd.g_split[4].u_split.addr_r[21]``
-hold  BC     +14.36 ps  ``u_warp/write_even_addr_r[0]``                              ``u_warp/g_window[0].u_even.g_macro.g_row[0].g_col[6].g_32x46.u_macro``
-===== ====== ========== ============================================================ =========================================================================================
+===== ====== ========== ================================================== ==================================================================================
+Check Corner Slack      Start point                                        End point
+===== ====== ========== ================================================== ==================================================================================
+setup WC     +177.60 ps ``i_rst_n``                                        ``o_apb_prdata[9]``
+setup BC     +379.19 ps ``i_rst_n``                                        ``o_m_axi_awvalid``
+hold  WC     +36.07 ps  ``u_seq/u_sched.desc_r[318]``                      ``u_coarse/u_load/u_in_fifo.mem_r[1][318]``
+hold  BC     +3.25 ps   ``u_dma/u_rd.rd_data_r[126]``                      ``u_coarse/u_load/u_band.u_ram.g_macro.g_row[0].g_col[1].g_64x64.u_macro``
+===== ====== ========== ================================================== ==================================================================================
 
-The five worst setup paths of each corner are the reset's paths to the valid
-outputs and ``o_s_axis_tready``, which must be low in the cycle in which the
-reset is sampled. At WC they are followed by ``o_m_axi_arvalid``
-(+195.1 ps), ``o_s_axis_tready`` (+214.4 ps), ``o_m_axi_wvalid``
-(+253.7 ps) and ``o_m_axi_awvalid`` (+263.5 ps).
-
-Every port delay is taken from the clock pin of ``u_regs.slverr_r``
-(section 2.1). On the worst path at WC the clock reaches that pin 684.9 ps
-after ``i_clk`` at the launch edge and 647.0 ps after it at the capture edge,
-so the input's data leaves 684.9 ps late and the output's is required
-647.0 ps late, as the far side's clock tree would take them. No path from an input to a register, nor from a
-register to an output, is among the five worst of either corner.
+The five worst setup paths at WC are the reset's paths from port to port to
+the APB read data, which is held at zero while the reset is low. At BC the
+reset's paths to ``o_m_axi_awvalid``, ``o_m_axi_wvalid`` and
+``o_s_axis_tready`` come first. Every port delay is taken from the clock pin
+of ``u_regs.slverr_r`` (section 2.1). On the worst path at WC the clock
+reaches that pin 700.0 ps after ``i_clk`` at the launch edge and 673.8 ps
+after it at the capture edge, so the input's data leaves 700.0 ps late and
+the output's is required 673.8 ps late, as the far side's clock tree would
+take them. The worst hold path at BC ends at the data input of a RAM macro
+of the coarse estimator's band, whose single-corner view gives the same hold
+time at both corners.
 
 3 Equivalence
 =============
@@ -416,76 +401,61 @@ border are no longer shared.
 3.3 Results
 -----------
 
-The table below gives the result of each module of the synthesized netlist of
-section 1 (``make equiv``) and of the routed netlist of section 2.2 (``make
-equiv EQ_NETLIST=...``), both proved in the work tree of this build, each
-module against the same reference, with a budget of 4,800 s and 5 GB a job.
-The synthesized netlist ran two jobs at a time on two threads each, and the
-routed one two jobs at a time on one thread each (``EQ_JOBS`` and
-``EQ_THREADS``). The two SAD arrays ran with hints, whose synthesis is left
+The table below gives the result of each module of the synthesized netlist
+(``make equiv``) and of the routed netlist of section 2.2 (the equivalence
+step of the ``make pnr`` of that section), each module against the same
+reference, with a budget of 4,800 s and 5 GB a job. Both ran two jobs at a
+time on one thread each (``EQ_JOBS`` and ``EQ_THREADS``), on this RTL. The
+two SAD arrays and ``vtnr_input`` ran with hints, whose synthesis is left
 out of the wall times. The machine ran other jobs at the same time, so the
 wall times vary with its load.
 
 ============================== ======= =========== ======= ============ ========== =======
 Module                         Cells   Synthesized Time    Routed cells Routed     Time
 ============================== ======= =========== ======= ============ ========== =======
-``vtnr_cache``                 210,532 equivalent  75 s    227,532      equivalent 155 s
-``vtnr_composer_refine``       197,418 equivalent  76 s    208,762      equivalent 389 s
-``vtnr_fine``                  113,636 equivalent  27 s    128,093      equivalent 184 s
-``vtnr_coarse_search``         48,026  equivalent  37 s    57,624       equivalent 121 s
-``vtnr_sad_array`` (fine)      45,989  equivalent  26 s    48,517       equivalent 124 s
-``vtnr_sad_array`` (refine)    45,949  equivalent  24 s    48,560       equivalent 112 s
-``vtnr_coarse_select``         36,254  equivalent  10 s    38,893       equivalent 34 s
-``vtnr_warp``                  30,894  equivalent  14 s    39,066       equivalent 47 s
-``vtnr_coarse_load``           29,002  equivalent  6 s     33,581       equivalent 25 s
-``vtnr_input_dec``             22,912  equivalent  5 s     24,997       equivalent 17 s
-``vtnr_input_bsum``            17,714  equivalent  4 s     18,482       equivalent 15 s
-``vtnr_filter``                17,677  equivalent  22 s    19,839       equivalent 184 s
-``vtnr_dma``                   17,326  equivalent  5 s     20,999       equivalent 21 s
-``vtnr_seq``                   14,758  equivalent  4 s     16,584       equivalent 15 s
-``vtnr_composer_load``         11,366  equivalent  3 s     12,328       equivalent 8 s
-``vtnr_spatial``               10,691  equivalent  10 s    12,109       equivalent 21 s
-``vtnr_composer``              10,446  equivalent  3 s     14,233       equivalent 8 s
-``vtnr_coarse_result``         10,026  equivalent  3 s     10,903       equivalent 9 s
-``vtnr_field_join``            9,873   equivalent  1 s     10,480       equivalent 6 s
-``vtnr_stats``                 8,786   equivalent  4 s     9,115        equivalent 13 s
-``vtnr_confidence``            8,578   equivalent  2 s     10,552       equivalent 6 s
-``vtnr_input``                 8,109   no answer   3,715 s 8,756        no answer  3,805 s
-``vtnr_field_writer``          6,296   equivalent  2 s     7,278        equivalent 3 s
-``vtnr_writeout``              6,261   equivalent  6 s     7,163        equivalent 13 s
-``vtnr_emitter``               5,875   equivalent  2 s     6,189        equivalent 4 s
-``vtnr_coarse_surface``        5,573   equivalent  1 s     5,955        equivalent 2 s
-``vtnr_composer_front``        4,442   equivalent  2 s     4,746        equivalent 3 s
-``vtnr_composer_band``         3,199   equivalent  1 s     4,278        equivalent 2 s
-``vtnr_linebuf``               3,107   equivalent  2 s     4,012        equivalent 5 s
-``vtnr_coarse``                2,507   equivalent  1 s     2,811        equivalent 2 s
-``vtnr_regs``                  1,466   equivalent  0 s     1,602        equivalent 1 s
-``vtnr_input_slice``           169     equivalent  0 s     196          equivalent 1 s
-``vtnr_top``                   20      equivalent  0 s     6,054        equivalent 2 s
+``vtnr_cache``                 210,532 equivalent  177 s   225,537      equivalent 113 s
+``vtnr_composer_refine``       197,418 equivalent  281 s   208,411      equivalent 228 s
+``vtnr_fine``                  113,636 equivalent  73 s    126,946      equivalent 59 s
+``vtnr_coarse_search``         48,026  equivalent  83 s    50,581       equivalent 146 s
+``vtnr_sad_array`` (fine)      45,989  equivalent  72 s    48,013       equivalent 96 s
+``vtnr_sad_array`` (refine)    45,949  equivalent  80 s    48,612       equivalent 109 s
+``vtnr_coarse_select``         36,254  equivalent  24 s    38,545       equivalent 24 s
+``vtnr_warp``                  30,894  equivalent  44 s    40,540       equivalent 53 s
+``vtnr_coarse_load``           29,002  equivalent  18 s    33,665       equivalent 14 s
+``vtnr_input_dec``             22,912  equivalent  13 s    24,111       equivalent 11 s
+``vtnr_input_bsum``            17,714  equivalent  15 s    18,464       equivalent 10 s
+``vtnr_filter``                17,677  equivalent  190 s   19,032       equivalent 142 s
+``vtnr_dma``                   17,326  equivalent  16 s    22,720       equivalent 13 s
+``vtnr_seq``                   14,758  equivalent  12 s    16,526       equivalent 7 s
+``vtnr_composer_load``         11,366  equivalent  6 s     12,406       equivalent 5 s
+``vtnr_spatial``               10,691  equivalent  16 s    11,958       equivalent 12 s
+``vtnr_composer``              10,446  equivalent  10 s    13,963       equivalent 6 s
+``vtnr_coarse_result``         10,026  equivalent  8 s     10,705       equivalent 5 s
+``vtnr_field_join``            9,873   equivalent  5 s     10,483       equivalent 5 s
+``vtnr_stats``                 8,786   equivalent  11 s    9,124        equivalent 8 s
+``vtnr_confidence``            8,578   equivalent  4 s     9,918        equivalent 4 s
+``vtnr_input``                 8,112   equivalent  14 s    8,775        equivalent 11 s
+``vtnr_field_writer``          6,296   equivalent  4 s     7,183        equivalent 3 s
+``vtnr_writeout``              6,261   equivalent  11 s    7,123        equivalent 12 s
+``vtnr_emitter``               5,875   equivalent  6 s     6,141        equivalent 6 s
+``vtnr_coarse_surface``        5,573   equivalent  2 s     5,952        equivalent 2 s
+``vtnr_composer_front``        4,442   equivalent  4 s     4,810        equivalent 4 s
+``vtnr_composer_band``         3,199   equivalent  2 s     4,115        equivalent 2 s
+``vtnr_linebuf``               3,107   equivalent  6 s     3,957        equivalent 5 s
+``vtnr_coarse``                2,507   equivalent  2 s     2,860        equivalent 2 s
+``vtnr_regs``                  1,466   equivalent  2 s     1,586        equivalent 1 s
+``vtnr_input_slice``           169     equivalent  2 s     182          equivalent 1 s
+``vtnr_top``                   20      equivalent  2 s     6,908        equivalent 1 s
 ============================== ======= =========== ======= ============ ========== =======
 
-``make equiv`` proved 32 of the 33 modules of the synthesized netlist, the six
-modules of ``vtnr_coarse`` among them. Its job of ``vtnr_input`` had no
-answer after 3,009 s and was stopped to free the cores for the routed
-proofs. A second job on the same netlist, by ``make equiv`` with that netlist
-as ``EQ_NETLIST``, ``EQ_ONLY=vtnr_input`` and ``EQ_HINT_UNITS=vtnr_input``,
-ended without an answer when its search had used its share of the budget,
-after 3,715 s (the time in the table). Its hints were not used, because the
-hint synthesis flattens the three child modules that are black boxes in the
-job. The checker found no relation between the registers of the netlist and
-of the reference, and left 1,051 output bits undecided, the first of them
-``o_lb_req[101]``. A job outside the target with the same inputs and
-registers that no reset sets allowed any value chosen after the reset also
-gave no answer, in 1,689 s. On the routed netlist ``make equiv
-EQ_NETLIST=...`` proved 32 of the 33 modules, and its job of ``vtnr_input``,
-with the same unused hints, ended without an answer after 3,805 s in the
-same way.
-
-Before the proof of the routed netlist, 19 top-level nets without a driver
-were connected again (section 3.2). Thirteen carry bits of the DMA's read
-data that the composer does not read, and six carry bits of the context
-table, each of which four to ten units do not read. Every one was driven by
-the output of ``vtnr_dma`` or ``vtnr_seq`` in the netlist that was laid out.
+Every module of both netlists is proved, the six of ``vtnr_coarse`` and the
+four of ``vtnr_input`` among them. Before the routed netlist was proved, 26
+nets without a driver were connected again (section 3.2). In ``vtnr_top``,
+17 carry bits of the DMA's read data that the composer does not read, and 7
+carry bits of the context table, each of which several units do not read.
+In ``vtnr_coarse``, 2 carry bits of a descriptor's context index that the
+selector does not read. Every one was driven by the output of ``vtnr_dma``,
+``vtnr_seq`` or ``vtnr_coarse_load`` in the netlist that was laid out.
 
 4 Gate-Level Tests
 ==================
@@ -550,21 +520,23 @@ with the testbench before that change, which touches only that phantom.
 
 The list below gives the open issues and limits of these targets.
 
-* ``vtnr_input`` is not proved on the synthesized netlist nor on the routed
-  one: each job ended without an answer (3,715 s and 3,805 s), the checker
-  finding no relation between the registers (section 3.3). Every other
-  module of both netlists, the six of ``vtnr_coarse`` among them, is proved.
-* The routed netlist is proved with 19 top-level connections to unit input
-  bits that no cell reads restored first (sections 3.2 and 3.3). The router
-  writes these nets without a driver, and the proof covers the netlist with
-  them connected as in the netlist that was laid out.
+* ``vtnr_input`` is proved with hints (section 3.1). Without them its job
+  gave a proof or no answer depending on the netlist and on the threads of
+  the job.
+* The routed netlist is proved with 26 connections to unit input bits that
+  no cell reads restored first, 24 in ``vtnr_top`` and 2 in ``vtnr_coarse``
+  (sections 3.2 and 3.3). The router writes these nets without a driver,
+  and the proof covers the netlist with them connected as in the netlist
+  that was laid out. They exist because units take whole buses of which they
+  read a part, mostly the context table.
 * The placer keeps none of its timing repairs and timing repair copies no
   gate (section 2.1), which gives up some of the timing that these repairs
   could win.
 * The layout is of the reduced build. The full build (478 macros) has not
   been laid out, and its synthesis figures are in ``doc/synthesis.rst``.
-* The worst setup paths are the reset's paths to the valid outputs and
-  ``o_s_axis_tready``, which pass between ports under the 20% of the period
+* The worst setup paths are the reset's paths to the APB read data, the
+  valid outputs and ``o_s_axis_tready``, which pass between ports under the
+  20% of the period
   that the port budget leaves them (section 2.3). Such paths depend on where
   the pins are placed, and the pin placer does not keep related pins
   together. Keeping the APB pins, or the reset and the valid outputs, in one
@@ -574,8 +546,10 @@ The list below gives the open issues and limits of these targets.
   than this pin, the hold checks of its inputs and the setup checks of its
   outputs are optimistic, and where it is clocked later, the setup checks of
   its inputs and the hold checks of its outputs.
-* The drivers of constant unit port bits, and of bits that no logic outside
+* The drivers of constant unit port bits, and of bits that nothing outside
   the unit reads, are held through layout, so they are never sized.
+* The summary does not find a net that keeps part of its wire and has lost
+  the connection to one pin (section 2.1).
 * The macro Liberty files hold one corner, so the macros are timed alike at
   WC and BC.
 * Detailed routing of the reduced netlist peaks at 13.1 GB, and global
