@@ -488,32 +488,31 @@ error, and the check passes.
 -----------
 
 The table below gives the three tests of the default ``GATE_TESTS`` list,
-run by ``make gate`` on the routed netlist of section 2.2
-(``GATE_NETLIST``), and ``top_smoke``, run by ``make gate`` on the
-synthesized netlist of section 1, all in the work tree of this build. Each
-test ran in a call of its own on one thread.
+run by ``make gate`` on the routed netlist of section 2.2 (``GATE_NETLIST``),
+and ``top_smoke``, run by the gate-level step of that ``make pnr`` on the
+synthesized netlist. The three were run on the routed netlist of the earlier
+plain ``make pnr`` of section 2.2, which is identical to it byte for byte.
+Each test ran in a call of its own on one thread, on a machine that ran
+other jobs at the same time.
 
 =============================== =========== ====== ============================== ========= ==========
 Test                            Netlist     Result Figures                        Edges     Wall time
                                                                                   checked
 =============================== =========== ====== ============================== ========= ==========
-``top_motion_accuracy_b16``     routed      pass   128x96, 11 frames, 98.6% of    145,351   2,458 s
+``top_motion_accuracy_b16``     routed      pass   128x96, 11 frames, 98.6% of    145,351   4,298 s
                                                    350 blocks within a quarter
                                                    pixel (target 95%)
-``top_random_s11``              routed      pass   232x72 and 107x73, filter on,  145,801   3,058 s
+``top_random_s11``              routed      pass   232x72 and 107x73, filter on,  145,801   3,040 s
                                                    8 frames
-``top_motion_read_error_b16``   routed      pass   96x96, read errors in frames   122,642   3,462 s
+``top_motion_read_error_b16``   routed      pass   96x96, read errors in frames   122,642   3,460 s
                                                    5 to 7, 9 frames
-``top_smoke``                   synthesized pass   64x64, 5 frames                38,238    305 s
+``top_smoke``                   synthesized pass   64x64, 5 frames                38,238    390 s
 =============================== =========== ====== ============================== ========= ==========
 
 Every frame of every test matched the reference model, and the check of
 section 4.1 found every control output known at every edge after reset, in
-all four tests. ``top_motion_accuracy_b16`` ran with the testbench whose
-accuracy phantom is built from fixed draws, so it gives the same frames in
-both simulators. ``top_random_s11`` and ``top_motion_read_error_b16`` ran
-with the testbench before that change, which touches only that phantom.
-``top_motion_accuracy_b16`` was not run on the synthesized netlist.
+all four tests. ``top_motion_accuracy_b16`` was not run on the synthesized
+netlist.
 
 5 Known Issues and Limits
 =========================
