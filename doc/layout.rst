@@ -42,10 +42,11 @@ one. Each target fails when a tool fails, when a report or log is missing, or
 when a line that it reads cannot be parsed. The tools that run each step are
 named in ``tools/README.rst``.
 
-The table below gives the netlist that ``make equiv`` wrote from the RTL of
-this build on 3 threads, which is the one laid out in section 2. The
-synthesis step of ``make pnr``, run on its own on 2 threads, wrote an
-identical netlist from the same RTL in 284 s.
+The table below gives the netlist that the synthesis step of the ``make
+pnr`` of section 2.2 wrote from the RTL of this build on 2 threads
+(``SYN_THREADS``), which is the one laid out. ``make equiv`` writes the same
+netlist byte for byte from the same RTL. A run on 3 threads gave a netlist
+that differs in ``vtnr_input``.
 
 =================================== =================
 Figure                              Value
@@ -56,8 +57,8 @@ Macros                              128
 Area                                213,009.2 um2
 Estimated worst slack               +241 ps
 Unbuffered worst slack              -20.8 ps
-Wall time                           117 s
-Measured by                         ``make equiv``
+Wall time                           225 s
+Measured by                         ``make pnr``
 =================================== =================
 
 The estimate names the path from ``i_rst_n`` to ``o_apb_prdata[0]``, which
